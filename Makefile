@@ -43,7 +43,7 @@ lint: tools-lint
 	  $(SLANG) -q --error-limit=0 -Wextra -f $(RTL_F) --top ribbon_trace $$g; \
 	done
 	@echo "lint: verible format check"
-	@$(VERIBLE_FORMAT) --verify $(RTL_SRCS) $(TB_SRCS) >/dev/null
+	@$(VERIBLE_FORMAT) --verify --inplace $(RTL_SRCS) $(TB_SRCS) >/dev/null
 	@echo "lint: passed"
 
 # ---------------------------------------------------------------- elab
