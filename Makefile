@@ -129,3 +129,15 @@ run-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- pnr
+# Layout with the stock OpenROAD flow, outside the per-landing CI. The work
+# folder is outside the repository; flow/pnr_check.tcl reads the results.
+PNR_DIR ?= /tmp/ribbon_trace_pnr
+.PHONY: pnr
+pnr:
+	$(call need_tool,openroad,pnr)
+	@[ -n "$$FLOW_HOME" ] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	  WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS)

@@ -1,0 +1,25 @@
+# OpenROAD flow settings for ribbon_trace on sky130hd (make pnr).
+RT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME     = ribbon_trace
+export DESIGN_NICKNAME = ribbon_trace
+export PLATFORM        = sky130hd
+
+export VERILOG_FILES = $(addprefix $(RT_ROOT)/,$(shell cat $(RT_ROOT)/rtl/ribbon_trace.f))
+export SDC_FILE      = $(RT_ROOT)/flow/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+# Without -noabc the adders map to slow ripple chains on sky130hd.
+export SYNTH_ARGS = -noabc
+# The capture buffer is flops by requirement; DEPTH 128 x 89 bits is the widest.
+export SYNTH_MEMORY_MAX_BITS = 12288
+
+# Sign-off corners: slow (ss, 100 C, 1.60 V) and fast (ff, -40 C, 1.95 V).
+export CORNERS        = slow fast
+export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
+export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
+
+export CORE_UTILIZATION  = 35
+export PLACE_DENSITY     = 0.60
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 0.15

@@ -1,0 +1,2 @@
+`verilator_config
+// Verilator lint waivers for rtl/. Each waiver states its reason.
