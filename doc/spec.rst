@@ -239,9 +239,12 @@ address setup is then 0).
 
 Bounds:
 
-- Closes are at least two samples apart, so descriptors are at least two
-  clocks apart; the fastest legal rate (chip select one clock low, one high, or
-  strobe, gap, strobe under one chip select) loses no cycle.
+- Two closes fall in consecutive samples only when a second strobe under a
+  held chip select closes one cycle and the next sample is idle, closing the
+  one-clock cycle it opened; the next close is then at least two samples later.
+  In any L consecutive samples at most floor(L/2) + 1 cycles close. The fastest
+  legal rate (chip select one clock low, one high, or strobe, gap, strobe under
+  one chip select) loses no cycle.
 - The decoder is in IDLE in the clock after any idle sample: at most two
   clock edges after the pins show chip select and every strobe inactive.
 
@@ -423,13 +426,13 @@ marker) in slot order and gives one a clock to the capture control, which
 always drains it. A record written at the end of clock s can leave in clock
 s+1.
 
-Worst-case load: cycle records at most one every two clocks (closes are two
-samples apart), trip records at most one every two clocks (trip events are two
-clocks apart), one FORCE a capture, and a marker only in a clock with no other
-record. In L consecutive clocks at most 2 * ceil(L/2) + 1 records arrive while
-L - 1 leave, so the occupancy never exceeds
+Worst-case load in L consecutive clocks: at most floor(L/2) + 1 cycle records
+(Bounds, above), at most ceil(L/2) trip records (trip events are two clocks
+apart), one FORCE a capture, and a marker only in a clock with no other record.
+So at most L + 2 records arrive while L - 1 leave, and the occupancy never
+exceeds
 
-  max over L of (2 * ceil(L/2) + 1 - (L - 1)) = 3   (L = 1, 2 or 3).
+  max over L of (L + 2 - (L - 1)) = 3.
 
 The FIFO has REC_FIFO_DEPTH = 4 entries; an assertion checks that it never
 overflows. ARM flushes it. No record is lost while capturing, at any bus
