@@ -555,7 +555,8 @@ ERR cases:
 - an address in 0x000-0x0FF that is not a register, and 0x100-0x7FF;
 - a write to a read-only register (ID, CONFIG0, CONFIG1, STATUS, STAT_*) or to
   the window;
-- a write to TRIG_*, PRE_DEPTH or LIMIT_* while capturing (no effect);
+- a write to TRIG_*, PRE_DEPTH or LIMIT_* while capturing, or decided in the
+  ARM pulse clock (it would commit in the first capturing clock); no effect;
 - a window read while capturing;
 - a window read at a record index at or beyond the records held.
 

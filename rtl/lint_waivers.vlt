@@ -1,2 +1,2 @@
+// Lint waivers for rtl/; each waiver states its reason.
 `verilator_config
-// Verilator lint waivers for rtl/. Each waiver states its reason.
