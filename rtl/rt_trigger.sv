@@ -20,5 +20,173 @@ module rt_trigger
     output logic                  o_trig,
     output logic                  o_fired
 );
-  // BODY
+
+  // A trip event leaves the front end two clocks before a cycle closed in the
+  // same sample leaves the checker (decoder and checker stages); delaying it
+  // by as much puts both at the trigger stage together.
+  localparam int unsigned TRIP_ALIGN = 2;
+  localparam int unsigned CNT_W = $bits(i_cfg.count);
+  localparam logic [CNT_W:0] CNT_MAX = {1'b0, {CNT_W{1'b1}}};
+  localparam logic [CNT_W:0] CNT_ONE = (CNT_W + 1)'(1);
+
+  // Trip alignment pipe.
+  logic [TRIP_ALIGN-1:0] trip_pipe_r;
+  logic [TRIP_ALIGN-1:0] trip_pipe_nxt;
+  logic                  trip_aligned;
+
+  // Stage inputs and events.
+  logic                  cap;
+  logic                  cyc_in;
+  logic                  trip_in;
+  logic                  match_cycle_hit;
+  logic                  match_viol_hit;
+  logic                  cyc_evt;
+  logic                  trip_evt;
+
+  // Nth-event counter and firing.
+  logic [     CNT_W-1:0] cnt_r;
+  logic [     CNT_W-1:0] cnt_nxt;
+  logic [       CNT_W:0] cnt_ext;
+  logic [       CNT_W:0] cnt_sum;
+  logic [       CNT_W:0] count_n;
+  logic                  cyc_fire;
+  logic                  trip_fire;
+  logic                  force_fire;
+  logic                  any_fire;
+  logic                  fired_r;
+  logic                  fired_nxt;
+  logic                  trig_r;
+  logic                  trig_nxt;
+
+  // Output records: valids are control, payloads are not reset.
+  logic [     SRC_N-1:0] valid_r;
+  logic [     SRC_N-1:0] valid_nxt;
+  rec_t                  cyc_rec_r;
+  rec_t                  cyc_rec_nxt;
+  logic                  trip_mark_r;
+  logic                  trip_mark_nxt;
+
+  rt_trig_match #(
+      .DATA_W(DATA_W),
+      .ADDR_W(ADDR_W)
+  ) u_match (
+      .i_cfg      (i_cfg.match),
+      .i_rec      (i_cyc_rec),
+      .o_cycle_hit(match_cycle_hit),
+      .o_viol_hit (match_viol_hit)
+  );
+
+  always_comb begin
+    trip_pipe_nxt = {trip_pipe_r[TRIP_ALIGN-2:0], i_trip_evt};
+    trip_aligned = trip_pipe_r[TRIP_ALIGN-1];
+
+    // Nothing enters the stage in the ARM clock: the capture restarts after it.
+    cap = i_capturing && !i_arm;
+    cyc_in = i_cyc_valid && cap;
+    trip_in = trip_aligned && cap;
+
+    // Events count only before the trigger has fired.
+    cyc_evt = cyc_in && !fired_r &&
+              ((i_cfg.src_cycle && match_cycle_hit) || (i_cfg.src_viol && match_viol_hit));
+    trip_evt = trip_in && !fired_r && i_cfg.src_trip;
+
+    // The cycle is counted before the trip of the same clock. The compares are
+    // one bit wider than the counter, so N = 0 never matches.
+    cnt_ext = {1'b0, cnt_r};
+    count_n = {1'b0, i_cfg.count};
+    cyc_fire = cyc_evt && (cnt_ext + CNT_ONE == count_n);
+    trip_fire = trip_evt && !cyc_fire && (cnt_ext + (CNT_W + 1)'(cyc_evt) + CNT_ONE == count_n);
+    force_fire = i_force && cap && !fired_r && !cyc_fire && !trip_fire;
+    any_fire = cyc_fire || trip_fire || force_fire;
+
+    cnt_sum = cnt_ext + (CNT_W + 1)'(cyc_evt) + (CNT_W + 1)'(trip_evt);
+    if (i_arm) begin
+      cnt_nxt = '0;
+    end else if (cnt_sum > CNT_MAX) begin
+      cnt_nxt = CNT_MAX[CNT_W-1:0];
+    end else begin
+      cnt_nxt = cnt_sum[CNT_W-1:0];
+    end
+
+    fired_nxt            = !i_arm && (fired_r || any_fire);
+    trig_nxt             = any_fire;
+
+    valid_nxt            = '0;
+    valid_nxt[SRC_CYCLE] = cyc_in;
+    valid_nxt[SRC_TRIP]  = trip_in;
+    valid_nxt[SRC_FORCE] = force_fire;
+
+    cyc_rec_nxt          = cyc_rec_r;
+    if (cyc_in) begin
+      cyc_rec_nxt      = i_cyc_rec;
+      cyc_rec_nxt.mark = cyc_fire;
+    end
+    trip_mark_nxt = trip_fire;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trip_pipe_r <= '0;
+      cnt_r       <= '0;
+      fired_r     <= 1'b0;
+      trig_r      <= 1'b0;
+      valid_r     <= '0;
+    end else begin
+      trip_pipe_r <= trip_pipe_nxt;
+      cnt_r       <= cnt_nxt;
+      fired_r     <= fired_nxt;
+      trig_r      <= trig_nxt;
+      valid_r     <= valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cyc_rec_r   <= cyc_rec_nxt;
+    trip_mark_r <= trip_mark_nxt;
+  end
+
+  // Event records carry only their kind and the mark; every other field is 0.
+  always_comb begin
+    o_rec                 = '0;
+    o_rec[SRC_CYCLE]      = cyc_rec_r;
+    o_rec[SRC_TRIP].kind  = KIND_TRIP;
+    o_rec[SRC_TRIP].mark  = trip_mark_r;
+    o_rec[SRC_FORCE].kind = KIND_FORCE;
+    o_rec[SRC_FORCE].mark = 1'b1;
+  end
+
+  assign o_valid = valid_r;
+  assign o_trig  = trig_r;
+  assign o_fired = fired_r;
+
+`ifndef SYNTHESIS
+  logic [SRC_N-1:0] marked;
+  always_comb begin
+    for (int src = 0; src < SRC_N; src++) begin
+      marked[src] = o_valid[src] && o_rec[src].mark;
+    end
+  end
+
+  // One o_trig per arm: once fired, no further pulse until the next ARM.
+  a_trig_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fired && !i_arm) |=> !o_trig);
+  // o_fired rises with o_trig.
+  a_trig_fired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |-> o_fired);
+  // The mark is on exactly one record, and only in the o_trig clock.
+  a_mark_trig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (marked != '0) |-> o_trig);
+  a_trig_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |-> $onehot(marked));
+  // Before firing, a step of the counter never reaches N without firing.
+  a_cnt_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_arm && !fired_r && !any_fire && i_cfg.count != '0 && cnt_r < i_cfg.count)
+    |-> (cnt_nxt < i_cfg.count));
+  // ARM empties the stage and clears the trigger for the next clock.
+  a_arm_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arm |=> (o_valid == '0 && !o_trig && !o_fired && cnt_r == '0));
+`endif
+
 endmodule
