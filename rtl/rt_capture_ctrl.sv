@@ -35,5 +35,253 @@ module rt_capture_ctrl
     output logic                   o_evt_trig,
     output logic                   o_evt_done
 );
-  // BODY
+
+  // Buffer word, most significant first:
+  // {kind, mark, be, addr, data, viol, delta}. This layout is private here.
+  localparam int unsigned KIND_W = $bits(rec_kind_e);
+  localparam int unsigned DELTA_LSB = 0;
+  localparam int unsigned VIOL_LSB = DELTA_LSB + TS_W;
+  localparam int unsigned DATA_LSB = VIOL_LSB + VIOL_W;
+  localparam int unsigned ADDR_LSB = DATA_LSB + DATA_W;
+  localparam int unsigned BE_LSB = ADDR_LSB + ADDR_W;
+  localparam int unsigned MARK_BIT = BE_LSB + LANES;
+  localparam int unsigned KIND_LSB = MARK_BIT + 1;
+
+  localparam logic [PTR_W:0] HELD_FULL = (PTR_W + 1)'(DEPTH);
+  localparam logic [PTR_W-1:0] PTR_ONE = PTR_W'(1);
+  localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
+
+  if (REC_W != KIND_LSB + KIND_W) begin : g_bad_rec_w
+    $fatal(
+        1, "rt_capture_ctrl: buffer word layout is %0d bits, REC_W is %0d", KIND_LSB + KIND_W, REC_W
+    );
+  end
+  if (DEPTH != (1 << PTR_W)) begin : g_bad_depth
+    $fatal(1, "rt_capture_ctrl: DEPTH must be a power of two, not %0d", DEPTH);
+  end
+
+  cap_state_e             state_r;
+  cap_state_e             state_nxt;
+  logic                   capturing_r;
+  logic                   capturing_nxt;
+  logic                   triggered_r;
+  logic                   triggered_nxt;
+  // Next slot to write.
+  logic       [PTR_W-1:0] wr_ptr_r;
+  logic       [PTR_W-1:0] wr_ptr_nxt;
+  // Slot of readout index 0, the oldest record held.
+  logic       [PTR_W-1:0] start_ptr_r;
+  logic       [PTR_W-1:0] start_ptr_nxt;
+  // Records held: in PRE this is the records written since ARM, saturating
+  // at DEPTH, which is exactly what the buffer keeps.
+  logic       [  PTR_W:0] held_r;
+  logic       [  PTR_W:0] held_nxt;
+  // Writes still to come after the trigger record.
+  logic       [PTR_W-1:0] post_cnt_r;
+  logic       [PTR_W-1:0] post_cnt_nxt;
+  logic       [PTR_W-1:0] trig_index_r;
+  logic       [PTR_W-1:0] trig_index_nxt;
+  logic                   evt_trig_r;
+  logic                   evt_trig_nxt;
+  logic                   evt_done_r;
+  logic                   evt_done_nxt;
+
+  logic                   write;
+  logic                   trig_write;
+  logic       [PTR_W-1:0] pre_held;
+  logic       [PTR_W-1:0] post_init;
+
+  // The FIFO always drains; records leaving outside a capturing clock, or in
+  // an ARM or STOP clock, are dropped.
+  assign o_fifo_pop = i_fifo_valid;
+  assign write = i_fifo_valid && capturing_r && !i_arm && !i_stop;
+  assign trig_write = write && (state_r == CAP_PRE) && i_fifo_rec.mark;
+
+  // PRE_DEPTH is below DEPTH, so min(written, PRE_DEPTH) only needs the
+  // saturated count.
+  assign pre_held = (held_r < {1'b0, i_pre_depth}) ? held_r[PTR_W-1:0] : i_pre_depth;
+  assign post_init = PTR_LAST - i_pre_depth;
+
+  always_comb begin
+    state_nxt = state_r;
+    triggered_nxt = triggered_r;
+    wr_ptr_nxt = wr_ptr_r;
+    start_ptr_nxt = start_ptr_r;
+    held_nxt = held_r;
+    post_cnt_nxt = post_cnt_r;
+    trig_index_nxt = trig_index_r;
+    evt_trig_nxt = 1'b0;
+    evt_done_nxt = 1'b0;
+    if (i_arm) begin
+      state_nxt = CAP_PRE;
+      triggered_nxt = 1'b0;
+      wr_ptr_nxt = '0;
+      start_ptr_nxt = '0;
+      held_nxt = '0;
+      post_cnt_nxt = '0;
+      trig_index_nxt = '0;
+    end else if (i_stop && capturing_r) begin
+      state_nxt = CAP_STOPPED;
+      // In PRE the buffer keeps the last min(written, DEPTH) records; in
+      // POST the window set at the trigger stays.
+      if (state_r == CAP_PRE) begin
+        start_ptr_nxt = wr_ptr_r - held_r[PTR_W-1:0];
+      end
+    end else if (write) begin
+      wr_ptr_nxt = wr_ptr_r + PTR_ONE;
+      if (trig_write) begin
+        triggered_nxt = 1'b1;
+        evt_trig_nxt = 1'b1;
+        start_ptr_nxt = wr_ptr_r - pre_held;
+        trig_index_nxt = pre_held;
+        held_nxt = {1'b0, pre_held} + (PTR_W + 1)'(1);
+        post_cnt_nxt = post_init;
+        if (post_init == '0) begin
+          state_nxt = CAP_DONE;
+          evt_done_nxt = 1'b1;
+        end else begin
+          state_nxt = CAP_POST;
+        end
+      end else if (state_r == CAP_PRE) begin
+        if (held_r != HELD_FULL) begin
+          held_nxt = held_r + (PTR_W + 1)'(1);
+        end
+      end else begin
+        held_nxt = held_r + (PTR_W + 1)'(1);
+        post_cnt_nxt = post_cnt_r - PTR_ONE;
+        if (post_cnt_r == PTR_ONE) begin
+          state_nxt = CAP_DONE;
+          evt_done_nxt = 1'b1;
+        end
+      end
+    end
+    capturing_nxt = (state_nxt == CAP_PRE) || (state_nxt == CAP_POST);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= CAP_IDLE;
+      capturing_r  <= 1'b0;
+      triggered_r  <= 1'b0;
+      wr_ptr_r     <= '0;
+      start_ptr_r  <= '0;
+      held_r       <= '0;
+      post_cnt_r   <= '0;
+      trig_index_r <= '0;
+      evt_trig_r   <= 1'b0;
+      evt_done_r   <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      capturing_r  <= capturing_nxt;
+      triggered_r  <= triggered_nxt;
+      wr_ptr_r     <= wr_ptr_nxt;
+      start_ptr_r  <= start_ptr_nxt;
+      held_r       <= held_nxt;
+      post_cnt_r   <= post_cnt_nxt;
+      trig_index_r <= trig_index_nxt;
+      evt_trig_r   <= evt_trig_nxt;
+      evt_done_r   <= evt_done_nxt;
+    end
+  end
+
+  assign o_state = state_r;
+  assign o_capturing = capturing_r;
+  assign o_triggered = triggered_r;
+  assign o_held = held_r;
+  assign o_trig_index = trig_index_r;
+  assign o_evt_trig = evt_trig_r;
+  assign o_evt_done = evt_done_r;
+
+  // Buffer write: the record packed to exactly REC_W bits.
+  assign o_ram_we = write;
+  assign o_ram_waddr = wr_ptr_r;
+  assign o_ram_wdata = {
+    i_fifo_rec.kind,
+    i_fifo_rec.mark,
+    i_fifo_rec.be[LANES-1:0],
+    i_fifo_rec.addr[ADDR_W-1:0],
+    i_fifo_rec.data[DATA_W-1:0],
+    i_fifo_rec.viol,
+    i_fifo_rec.delta[TS_W-1:0]
+  };
+
+  // Readout: index 0 is the oldest record held; the slave registers the
+  // unpacked word, so this stays a plain adder and mux.
+  assign o_ram_raddr = start_ptr_r + i_rd_index;
+
+  always_comb begin
+    o_rd_rec = '0;
+    o_rd_rec.kind = rec_kind_e'(i_ram_rdata[KIND_LSB+:KIND_W]);
+    o_rd_rec.mark = i_ram_rdata[MARK_BIT];
+    o_rd_rec.be[LANES-1:0] = i_ram_rdata[BE_LSB+:LANES];
+    o_rd_rec.addr[ADDR_W-1:0] = i_ram_rdata[ADDR_LSB+:ADDR_W];
+    o_rd_rec.data[DATA_W-1:0] = i_ram_rdata[DATA_LSB+:DATA_W];
+    o_rd_rec.viol = i_ram_rdata[VIOL_LSB+:VIOL_W];
+    o_rd_rec.delta[TS_W-1:0] = i_ram_rdata[DELTA_LSB+:TS_W];
+  end
+
+  // Fields wider than this parameter set carry zeros and are not stored.
+  logic unused_rec_bits;
+  assign unused_rec_bits = ^i_fifo_rec;
+
+`ifndef SYNTHESIS
+  // Records written since ARM, not saturating, for the trigger-index check.
+  logic [31:0] shadow_written_r;
+  logic [31:0] shadow_pre_held;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_arm) begin
+      shadow_written_r <= '0;
+    end else if (write && shadow_written_r != '1) begin
+      shadow_written_r <= shadow_written_r + 32'd1;
+    end
+  end
+  assign shadow_pre_held = (shadow_written_r < 32'(i_pre_depth)) ? shadow_written_r :
+      32'(i_pre_depth);
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {CAP_IDLE, CAP_PRE, CAP_POST, CAP_DONE, CAP_STOPPED});
+  a_capturing_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    capturing_r == (state_r inside {CAP_PRE, CAP_POST}));
+  a_held_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= HELD_FULL);
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == CAP_IDLE) |-> (held_r == '0));
+  // In POST the next write slot follows the held records and never lands on
+  // a pre-trigger slot.
+  a_post_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_POST) |-> ((wr_ptr_r - start_ptr_r) == held_r[PTR_W-1:0]));
+  a_post_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_POST) |-> (post_cnt_r != '0));
+  // The trigger record is preceded by min(records before it, PRE_DEPTH).
+  a_trig_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trig_write |=> (32'(o_trig_index) == $past(
+      shadow_pre_held
+  )));
+  a_mark_in_pre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ram_we && i_fifo_rec.mark) |-> (state_r == CAP_PRE));
+  a_we_capturing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_we |-> o_capturing);
+  a_triggered_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {CAP_POST, CAP_DONE}) |-> triggered_r);
+  a_pre_untriggered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {CAP_IDLE, CAP_PRE}) |-> !triggered_r);
+  a_evt_done_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt_done |-> ((state_r == CAP_DONE) && ($past(
+      state_r
+  ) != CAP_DONE)));
+  a_evt_trig_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_trig |-> (triggered_r && !$past(
+      triggered_r
+  )));
+`endif
+
 endmodule
