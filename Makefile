@@ -90,7 +90,7 @@ $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	    +seed=$$($(1)_SEED) $$($(1)_ARGS) > sim.log 2>&1; echo $$$$? > exit_code; }
 	@cd $$(@D) && if [ "$$$$(cat exit_code)" = 0 ] && grep -q '^TEST PASSED' sim.log \
 	    && ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED' sim.log \
-	    && { [ -z '$$($(1)_POST)' ] || ( $$($(1)_POST) ) > post.log 2>&1; }; \
+	    $$(if $$($(1)_POST),&& { ( $$($(1)_POST) ) > post.log 2>&1; }); \
 	  then echo PASS > result; else echo FAIL > result; fi
 	@if [ "$$$$(cat $$@)" = PASS ]; then echo "PASS  $(1)"; \
 	 elif [ -n '$$($(1)_XFAIL)' ]; then echo "XFAIL $(1): $$($(1)_XFAIL)"; \

@@ -428,9 +428,10 @@ s+1.
 
 Worst-case load in L consecutive clocks: at most floor(L/2) + 1 cycle records
 (Bounds, above), at most ceil(L/2) trip records (trip events are two clocks
-apart), one FORCE a capture, and a marker only in a clock with no other record.
-So at most L + 2 records arrive while L - 1 leave, and the occupancy never
-exceeds
+apart) and one FORCE a capture. A marker comes only after 2^TS_W - 1 clocks
+without a record, by which time the FIFO has drained, so it never adds to a
+queue. So at most L + 2 records arrive while L - 1 leave, and the occupancy
+never exceeds
 
   max over L of (L + 2 - (L - 1)) = 3.
 
