@@ -75,15 +75,20 @@ include $(sort $(shell find tb -name test.mk))
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2
 
+# One build rule per build folder, however many tests share it.
+DEFINED_BUILDS :=
 define test_rules
 $(1)_BUILD ?= $(1)
 $(1)_SEED  ?= 1
+ifeq ($$(filter $$($(1)_BUILD),$$(DEFINED_BUILDS)),)
+DEFINED_BUILDS += $$($(1)_BUILD)
 $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $(RTL_SRCS)
 	@mkdir -p $$(@D)
 	@echo "build: $$($(1)_BUILD)"
 	@$(VERILATOR) $(VFLAGS) $$(if $$($(1)_TRACE),--trace) --Mdir $$(@D) -o V$$($(1)_TOP) \
 	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) \
 	  -f $(RTL_F) $$($(1)_SRCS) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+endif
 $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	@mkdir -p $$(@D)
 	@cd $$(@D) && { timeout 600 $(CURDIR)/$$< +verilator+seed+$$($(1)_SEED) +verilator+rand+reset+2 \
