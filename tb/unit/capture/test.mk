@@ -1,0 +1,24 @@
+# rt_capture_ctrl with rt_flop_ram: pointer and pre-trigger models, status,
+# events and the readout of every held record, at DEPTH 16, 64 and 128 with
+# the narrowest, default and widest record fields respectively.
+TESTS += capture_d16_min capture_d64 capture_d128_max
+
+capture_d16_min_TOP    := tb_capture
+capture_d16_min_SRCS   := tb/unit/capture/tb_capture.sv
+capture_d16_min_PARAMS := -GDEPTH=16 -GDATA_W=8 -GADDR_W=1 -GTS_W=8
+capture_d16_min_ARGS   := +arms=400 +verilator+error+limit+50
+capture_d16_min_SEED   := 31
+capture_d16_min_POST   := grep -qE "^TEST PASSED: .* [1-9][0-9]* checks" sim.log
+
+capture_d64_TOP    := tb_capture
+capture_d64_SRCS   := tb/unit/capture/tb_capture.sv
+capture_d64_ARGS   := +arms=250 +verilator+error+limit+50
+capture_d64_SEED   := 33
+capture_d64_POST   := grep -qE "^TEST PASSED: .* [1-9][0-9]* checks" sim.log
+
+capture_d128_max_TOP    := tb_capture
+capture_d128_max_SRCS   := tb/unit/capture/tb_capture.sv
+capture_d128_max_PARAMS := -GDEPTH=128 -GDATA_W=32 -GADDR_W=16 -GTS_W=24
+capture_d128_max_ARGS   := +arms=200 +verilator+error+limit+50
+capture_d128_max_SEED   := 34
+capture_d128_max_POST   := grep -qE "^TEST PASSED: .* [1-9][0-9]* checks" sim.log
