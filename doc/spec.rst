@@ -234,8 +234,9 @@ is already inactive and waiting for it alone would open a spurious cycle on
 the strobe that is still active.
 
 After reset the decoder is in IDLE. A cycle in progress when reset is released
-is decoded from the first sample after reset, as if it opened there (its
-address setup is then 0).
+is decoded from the first sample after reset, as if it opened there. Its
+address setup is then at most 1: the chip-select register's reset value counts
+as one inactive sample, and the address register is not reset.
 
 Bounds:
 
