@@ -8,5 +8,29 @@ module rt_sync_2ff #(
     input  logic i_d,
     output logic o_q
 );
-  // BODY
+
+  // The first flop may go metastable; the second gives it a full clock period
+  // to resolve. Keep both flops adjacent and free of logic between them.
+  logic meta_r;
+  logic sync_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_r <= RESET_VAL;
+      sync_r <= RESET_VAL;
+    end else begin
+      meta_r <= i_d;
+      sync_r <= meta_r;
+    end
+  end
+
+  assign o_q = sync_r;
+
+`ifndef SYNTHESIS
+  // Reset sets both stages: the output shows RESET_VAL in the clock after a
+  // reset clock. Checked through reset, so no disable iff here.
+  a_reset_val :
+  assert property (@(posedge i_clk) !i_rst_n |=> (o_q == RESET_VAL));
+`endif
+
 endmodule
