@@ -1,0 +1,1414 @@
+// Unit bench of rt_wb_slave with rt_regs, wired as in ribbon_trace: a
+// clock-by-clock model of the Wishbone slave, the register file, the window,
+// the statistics and the interrupt from doc/spec.rst, directed cases and
+// random traffic on a fixed seed. +test= selects the case.
+module tb_regs
+  import rt_pkg::*;
+#(
+    parameter int unsigned DATA_W = 16,
+    parameter int unsigned ADDR_W = 4,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned TS_W   = 16,
+    parameter int unsigned TCNT_W = 8
+);
+
+  localparam int unsigned LANES = DATA_W / 8;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned WCNT_W = (TCNT_W > WCNT_W_MIN) ? TCNT_W : WCNT_W_MIN;
+  localparam int unsigned WATCHDOG_CLOCKS = 400_000;
+  localparam int unsigned HALF_PERIOD = 10;
+  // The window holds 128 record slots of 16 bytes.
+  localparam int unsigned WINDOW_SLOTS = 128;
+  localparam int unsigned WINDOW_WORDS = 4;
+
+  localparam logic [31:0] ADDR_FIELD = 32'((64'd1 << ADDR_W) - 1);
+  localparam logic [31:0] DATA_FIELD = 32'((64'd1 << DATA_W) - 1);
+  localparam logic [31:0] LANE_FIELD = 32'((64'd1 << LANES) - 1);
+  localparam logic [31:0] TS_FIELD = 32'((64'd1 << TS_W) - 1);
+  localparam logic [31:0] TCNT_FIELD = 32'((64'd1 << TCNT_W) - 1);
+  localparam logic [31:0] WCNT_FIELD = 32'((64'd1 << WCNT_W) - 1);
+  localparam logic [31:0] PTR_FIELD = 32'(DEPTH - 1);
+  localparam logic [31:0] VIOL_FIELD = 32'h0000_01FF;
+  localparam logic [31:0] IRQ_FIELD = 32'h0000_0003;
+  // TRIG_CTRL: [0] SRC_CYCLE, [1] SRC_VIOL, [2] SRC_TRIP, [4] KIND_READ,
+  // [5] KIND_WRITE, [15:8] COUNT.
+  localparam logic [31:0] TRIG_CTRL_FIELD = 32'h0000_FF37;
+  localparam logic [31:0] STAT_MAX = 32'hFFFF_FFFF;
+
+  // ---------------------------------------------------------------- clock, bus, DUT
+  logic clk;
+  logic rst_n;
+  initial clk = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  rt_wb_if wb (.clk(clk));
+
+  // Capture-side inputs, driven by the bench.
+  cap_state_e             cap_state;
+  logic                   capturing;
+  logic                   triggered;
+  logic       [  PTR_W:0] held;
+  logic       [PTR_W-1:0] trig_index;
+  logic                   evt_trig;
+  logic                   evt_done;
+  logic                   stat_valid;
+  viol_t                  stat_viol;
+  // Readout path: the capture control's slot translation is outside this
+  // bench, so index i reads rec_mem[i] in the same clock.
+  rec_t                   rec_mem    [DEPTH];
+  logic       [PTR_W-1:0] rd_index;
+  rec_t                   rd_rec;
+  assign rd_rec = rec_mem[rd_index];
+
+  logic                  cmd_arm;
+  logic                  cmd_stop;
+  logic                  cmd_force;
+  logic      [PTR_W-1:0] pre_depth;
+  limits_t               limits;
+  trig_cfg_t             trig_cfg;
+  logic                  irq;
+
+  logic                  req_valid;
+  logic                  req_we;
+  logic      [     11:2] req_adr;
+  logic                  req_err;
+  logic      [     31:0] req_rdata;
+  logic                  wr_valid;
+  logic      [     11:2] wr_adr;
+  logic      [      3:0] wr_sel;
+  logic      [     31:0] wr_dat;
+
+  rt_wb_slave u_wb_slave (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_wb_cyc   (wb.cyc),
+      .i_wb_stb   (wb.stb),
+      .i_wb_we    (wb.we),
+      .i_wb_adr   (wb.adr),
+      .i_wb_sel   (wb.sel),
+      .i_wb_dat   (wb.dat_w),
+      .o_wb_dat   (wb.dat_r),
+      .o_wb_ack   (wb.ack),
+      .o_wb_err   (wb.err),
+      .o_req_valid(req_valid),
+      .o_req_we   (req_we),
+      .o_req_adr  (req_adr),
+      .i_req_err  (req_err),
+      .i_req_rdata(req_rdata),
+      .o_wr_valid (wr_valid),
+      .o_wr_adr   (wr_adr),
+      .o_wr_sel   (wr_sel),
+      .o_wr_dat   (wr_dat)
+  );
+
+  rt_regs #(
+      .DATA_W(DATA_W),
+      .ADDR_W(ADDR_W),
+      .DEPTH (DEPTH),
+      .TS_W  (TS_W),
+      .TCNT_W(TCNT_W)
+  ) u_regs (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_req_valid (req_valid),
+      .i_req_we    (req_we),
+      .i_req_adr   (req_adr),
+      .o_req_err   (req_err),
+      .o_req_rdata (req_rdata),
+      .i_wr_valid  (wr_valid),
+      .i_wr_adr    (wr_adr),
+      .i_wr_sel    (wr_sel),
+      .i_wr_dat    (wr_dat),
+      .i_state     (cap_state),
+      .i_capturing (capturing),
+      .i_triggered (triggered),
+      .i_held      (held),
+      .i_trig_index(trig_index),
+      .i_evt_trig  (evt_trig),
+      .i_evt_done  (evt_done),
+      .o_rd_index  (rd_index),
+      .i_rd_rec    (rd_rec),
+      .i_stat_valid(stat_valid),
+      .i_stat_viol (stat_viol),
+      .o_arm       (cmd_arm),
+      .o_stop      (cmd_stop),
+      .o_force     (cmd_force),
+      .o_pre_depth (pre_depth),
+      .o_limits    (limits),
+      .o_trig_cfg  (trig_cfg),
+      .o_irq       (irq)
+  );
+
+  rt_wb_checker u_wb_checker (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_cyc  (wb.cyc),
+      .i_stb  (wb.stb),
+      .i_we   (wb.we),
+      .i_adr  (wb.adr),
+      .i_sel  (wb.sel),
+      .i_dat_w(wb.dat_w),
+      .i_dat_r(wb.dat_r),
+      .i_ack  (wb.ack),
+      .i_err  (wb.err)
+  );
+
+  // Bench drives of the capture-side inputs, just after each rising edge,
+  // like the master's. Reset is a plain variable, low from time zero.
+  clocking cb_s @(posedge clk);
+    default output #0;
+    output cap_state;
+    output capturing;
+    output triggered;
+    output held;
+    output trig_index;
+    output evt_trig;
+    output evt_done;
+    output stat_valid;
+    output stat_viol;
+  endclocking
+
+  longint unsigned watchdog_clocks;
+  initial watchdog_clocks = 0;
+  always @(posedge clk) begin
+    watchdog_clocks <= watchdog_clocks + 1;
+    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "watchdog: %0d clocks", WATCHDOG_CLOCKS);
+  end
+
+  // ---------------------------------------------------------------- checks
+  int unsigned checks;
+  int unsigned errors;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("clock %0d: %s", wb.clk_count, what);
+  endfunction
+
+  function automatic void check_value(string what, logic [31:0] actual, logic [31:0] expected);
+    checks++;
+    if (actual !== expected)
+      fail($sformatf("%s: expected 0x%08h, got 0x%08h", what, expected, actual));
+  endfunction
+
+  // ---------------------------------------------------------------- register map from the spec
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_W1,
+    ACC_W1C
+  } access_e;
+
+  typedef struct {
+    logic [11:0] addr;
+    string name;
+    access_e access;
+    logic guarded;  // write refused while capturing
+    logic [31:0] field;  // implemented bits
+    logic [31:0] reset_value;
+  } reg_desc_t;
+
+  reg_desc_t reg_map[$];
+
+  function automatic logic [31:0] config0_value();
+    return {8'(TS_W), 8'(ADDR_W), 8'(DATA_W), 8'(DEPTH)};
+  endfunction
+
+  function automatic logic [31:0] config1_value();
+    return {8'd0, 8'(REC_FIFO_DEPTH), 8'(WCNT_W), 8'(TCNT_W)};
+  endfunction
+
+  function automatic void add_reg(logic [11:0] addr, string name, access_e access, logic guarded,
+                                  logic [31:0] field, logic [31:0] reset_value);
+    reg_map.push_back('{addr, name, access, guarded, field, reset_value});
+  endfunction
+
+  function automatic void build_reg_map();
+    reg_map.delete();
+    add_reg(REG_ID, "ID", ACC_RO, 0, '1, ID_VALUE);
+    add_reg(REG_CONFIG0, "CONFIG0", ACC_RO, 0, '1, config0_value());
+    add_reg(REG_CONFIG1, "CONFIG1", ACC_RO, 0, '1, config1_value());
+    add_reg(REG_CTRL, "CTRL", ACC_W1, 0, 32'h7, 0);
+    add_reg(REG_STATUS, "STATUS", ACC_RO, 0, 32'h00FF_FF0F, 0);
+    add_reg(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 0, IRQ_FIELD, 0);
+    add_reg(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 0, IRQ_FIELD, 0);
+    add_reg(REG_TRIG_CTRL, "TRIG_CTRL", ACC_RW, 1, TRIG_CTRL_FIELD, TRIG_CTRL_RST);
+    add_reg(REG_TRIG_ADDR_VAL, "TRIG_ADDR_VAL", ACC_RW, 1, ADDR_FIELD, 0);
+    add_reg(REG_TRIG_ADDR_MASK, "TRIG_ADDR_MASK", ACC_RW, 1, ADDR_FIELD, 0);
+    add_reg(REG_TRIG_DATA_VAL, "TRIG_DATA_VAL", ACC_RW, 1, DATA_FIELD, 0);
+    add_reg(REG_TRIG_DATA_MASK, "TRIG_DATA_MASK", ACC_RW, 1, DATA_FIELD, 0);
+    add_reg(REG_TRIG_VIOL_MASK, "TRIG_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, 32'h1FF);
+    add_reg(REG_PRE_DEPTH, "PRE_DEPTH", ACC_RW, 1, PTR_FIELD, 0);
+    add_reg(REG_LIMIT_AS, "LIMIT_AS", ACC_RW, 1, TCNT_FIELD, LIMIT_AS_RST);
+    add_reg(REG_LIMIT_CS, "LIMIT_CS", ACC_RW, 1, TCNT_FIELD, LIMIT_CS_RST);
+    add_reg(REG_LIMIT_ST, "LIMIT_ST", ACC_RW, 1, TCNT_FIELD, LIMIT_ST_RST);
+    add_reg(REG_LIMIT_HOLD, "LIMIT_HOLD", ACC_RW, 1, TCNT_FIELD, LIMIT_HOLD_RST);
+    add_reg(REG_LIMIT_TIMEOUT, "LIMIT_TIMEOUT", ACC_RW, 1, WCNT_FIELD, LIMIT_TO_RST);
+    add_reg(REG_STAT_CYCLES, "STAT_CYCLES", ACC_RO, 0, '1, 0);
+    add_reg(REG_STAT_VIOL_CYCLES, "STAT_VIOL_CYCLES", ACC_RO, 0, '1, 0);
+    add_reg(REG_STAT_VIOL_OR, "STAT_VIOL_OR", ACC_RO, 0, VIOL_FIELD, 0);
+  endfunction
+
+  function automatic int find_reg(logic [11:0] addr);
+    foreach (reg_map[idx]) if (reg_map[idx].addr == {addr[11:2], 2'b00}) return idx;
+    return -1;
+  endfunction
+
+  function automatic logic is_window(logic [11:0] addr);
+    return addr >= WINDOW_BASE;
+  endfunction
+
+  // Window word w of a record, per the readout layout.
+  function automatic logic [31:0] window_word(rec_t rec, int unsigned word);
+    case (word)
+      0: return rec.data;
+      1: return {rec.mark, 4'd0, rec.kind, 4'd0, rec.be, rec.addr};
+      2: return {8'd0, rec.delta};
+      default: return {23'd0, rec.viol};
+    endcase
+  endfunction
+
+  function automatic logic [31:0] byte_mask(logic [3:0] sel);
+    return {{8{sel[3]}}, {8{sel[2]}}, {8{sel[1]}}, {8{sel[0]}}};
+  endfunction
+
+  // ---------------------------------------------------------------- model
+  // Register contents, by map index; RO entries are computed on read.
+  logic [31:0] m_reg[$];
+  logic [31:0] m_stat_cycles;
+  logic [31:0] m_stat_viol_cycles;
+  logic [31:0] m_stat_viol_or;
+  // Slave: the registered response and the request it answers.
+  logic m_resp_ack;
+  logic m_resp_err;
+  logic [31:0] m_resp_rdata;
+  logic [31:0] m_resp_cmp;  // bits of the read data with a defined value
+  logic m_req_we;
+  logic [11:0] m_req_addr;
+  logic [3:0] m_req_sel;
+  logic [31:0] m_req_dat;
+  // Command pulses and the interrupt flop, as they show in the current clock.
+  logic m_arm;
+  logic m_stop;
+  logic m_force;
+  logic m_irq;
+  logic model_known;
+
+  // Observed command pulses and interrupt, by clock.
+  typedef struct {
+    longint unsigned clock;
+    int which;  // CTRL_ARM, CTRL_STOP or CTRL_FORCE
+  } pulse_seen_t;
+  pulse_seen_t pulse_log[$];
+
+  int unsigned cov_ack;
+  int unsigned cov_err;
+  int unsigned cov_abandon;
+  int unsigned cov_pulses;
+  int unsigned cov_irq;
+  int unsigned cov_set_wins;
+  int unsigned cov_window_ack;
+
+  function automatic logic [31:0] model_reg(logic [11:0] addr);
+    int idx;
+    idx = find_reg(addr);
+    return m_reg[idx];
+  endfunction
+
+  function automatic void model_reset();
+    m_reg.delete();
+    foreach (reg_map[idx]) m_reg.push_back(reg_map[idx].reset_value);
+    m_stat_cycles = 0;
+    m_stat_viol_cycles = 0;
+    m_stat_viol_or = 0;
+    m_resp_ack = 1'b0;
+    m_resp_err = 1'b0;
+    m_arm = 1'b0;
+    m_stop = 1'b0;
+    m_force = 1'b0;
+    m_irq = 1'b0;
+  endfunction
+
+  // ERR cases of the Wishbone slave section, decided in the request clock.
+  function automatic logic model_err(logic we, logic [11:0] addr);
+    int idx;
+    int unsigned index;
+    if (is_window(addr)) begin
+      index = (addr - WINDOW_BASE) >> 4;
+      return we || capturing || index >= held;
+    end
+    idx = find_reg(addr);
+    if (idx < 0) return 1'b1;
+    if (we && reg_map[idx].access == ACC_RO) return 1'b1;
+    if (we && reg_map[idx].guarded && capturing) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Read data of an ACKed read in the request clock, and which bits are defined.
+  function automatic void model_read(logic [11:0] addr, output logic [31:0] value,
+                                     output logic [31:0] defined);
+    int idx;
+    int unsigned index;
+    defined = '1;
+    if (is_window(addr)) begin
+      index = (addr - WINDOW_BASE) >> 4;
+      value = window_word(rec_mem[index], addr[3:2]);
+      return;
+    end
+    idx = find_reg(addr);
+    case (reg_map[idx].addr)
+      REG_CTRL: value = '0;
+      REG_STATUS: begin
+        value = {8'd0, 8'(trig_index), 8'(held), 4'd0, triggered, cap_state};
+        // The trigger index is only defined with TRIGGERED.
+        if (!triggered) defined = 32'hFF00_FFFF;
+      end
+      REG_STAT_CYCLES: value = m_stat_cycles;
+      REG_STAT_VIOL_CYCLES: value = m_stat_viol_cycles;
+      REG_STAT_VIOL_OR: value = m_stat_viol_or;
+      default: value = m_reg[idx];
+    endcase
+  endfunction
+
+  function automatic trig_cfg_t model_trig_cfg();
+    trig_cfg_t tcfg;
+    logic [31:0] tctrl;
+    tcfg = '0;
+    tctrl = model_reg(REG_TRIG_CTRL);
+    tcfg.src_cycle = tctrl[TRIG_SRC_CYCLE];
+    tcfg.src_viol = tctrl[TRIG_SRC_VIOL];
+    tcfg.src_trip = tctrl[TRIG_SRC_TRIP];
+    tcfg.count = tctrl[TRIG_COUNT_LSB+:8];
+    tcfg.match.kind_rd = tctrl[TRIG_KIND_RD];
+    tcfg.match.kind_wr = tctrl[TRIG_KIND_WR];
+    tcfg.match.aval = ADDR_W_MAX'(model_reg(REG_TRIG_ADDR_VAL));
+    tcfg.match.amask = ADDR_W_MAX'(model_reg(REG_TRIG_ADDR_MASK));
+    tcfg.match.dval = DATA_W_MAX'(model_reg(REG_TRIG_DATA_VAL));
+    tcfg.match.dmask = DATA_W_MAX'(model_reg(REG_TRIG_DATA_MASK));
+    tcfg.match.vmask = viol_t'(model_reg(REG_TRIG_VIOL_MASK));
+    return tcfg;
+  endfunction
+
+  function automatic limits_t model_limits();
+    limits_t lim;
+    lim.l_as   = CNT_W_MAX'(model_reg(REG_LIMIT_AS));
+    lim.l_cs   = CNT_W_MAX'(model_reg(REG_LIMIT_CS));
+    lim.l_st   = CNT_W_MAX'(model_reg(REG_LIMIT_ST));
+    lim.l_hold = CNT_W_MAX'(model_reg(REG_LIMIT_HOLD));
+    lim.l_to   = CNT_W_MAX'(model_reg(REG_LIMIT_TIMEOUT));
+    return lim;
+  endfunction
+
+  function automatic void model_compare();
+    logic vis_ack;
+    logic vis_err;
+    trig_cfg_t exp_cfg;
+    limits_t exp_lim;
+    vis_ack = m_resp_ack && wb.cyc && wb.stb;
+    vis_err = m_resp_err && wb.cyc && wb.stb;
+    checks += 8;
+    if (wb.ack !== vis_ack || wb.err !== vis_err) begin
+      fail($sformatf(
+           "ACK %0b ERR %0b, expected ACK %0b ERR %0b (%s 0x%03h)",
+           wb.ack,
+           wb.err,
+           vis_ack,
+           vis_err,
+           m_req_we ? "write" : "read",
+           m_req_addr
+           ));
+    end
+    if (vis_ack && !m_req_we && ((wb.dat_r ^ m_resp_rdata) & m_resp_cmp) != '0) begin
+      fail($sformatf(
+           "read 0x%03h: data 0x%08h, expected 0x%08h (defined bits 0x%08h)",
+           m_req_addr,
+           wb.dat_r,
+           m_resp_rdata,
+           m_resp_cmp
+           ));
+    end
+    if (vis_err && !m_req_we && wb.dat_r !== '0) begin
+      fail($sformatf("read 0x%03h with ERR: data 0x%08h, expected 0", m_req_addr, wb.dat_r));
+    end
+    if (cmd_arm !== m_arm || cmd_stop !== m_stop || cmd_force !== m_force) begin
+      fail($sformatf(
+           "pulses arm/stop/force %0b%0b%0b, expected %0b%0b%0b",
+           cmd_arm,
+           cmd_stop,
+           cmd_force,
+           m_arm,
+           m_stop,
+           m_force
+           ));
+    end
+    if (irq !== m_irq) fail($sformatf("o_irq %0b, expected %0b", irq, m_irq));
+    exp_cfg = model_trig_cfg();
+    if (trig_cfg !== exp_cfg) begin
+      fail($sformatf("o_trig_cfg 0x%h, expected 0x%h", trig_cfg, exp_cfg));
+    end
+    exp_lim = model_limits();
+    if (limits !== exp_lim) fail($sformatf("o_limits 0x%h, expected 0x%h", limits, exp_lim));
+    if (32'(pre_depth) !== model_reg(REG_PRE_DEPTH)) begin
+      fail($sformatf("o_pre_depth %0d, expected %0d", pre_depth, model_reg(REG_PRE_DEPTH)));
+    end
+  endfunction
+
+  // One clock of the model: the state of the next clock from this one.
+  function automatic void model_step();
+    logic vis_resp;
+    logic request;
+    logic write_now;
+    logic [1:0] w1c;
+    logic [1:0] irq_set;
+    logic [31:0] old_value;
+    logic [31:0] wmask;
+    logic arm_nxt;
+    logic stop_nxt;
+    logic force_nxt;
+    logic irq_nxt;
+    int idx;
+    if (!rst_n) begin
+      model_reset();
+      model_known = 1'b1;
+      return;
+    end
+    vis_resp = (m_resp_ack || m_resp_err) && wb.cyc && wb.stb;
+    request = wb.cyc && wb.stb && !vis_resp;
+    write_now = m_resp_ack && wb.cyc && wb.stb && m_req_we;
+    w1c = '0;
+    arm_nxt = 1'b0;
+    stop_nxt = 1'b0;
+    force_nxt = 1'b0;
+    irq_nxt = |(model_reg(REG_IRQ_STATUS) & model_reg(REG_IRQ_ENABLE));
+    if (m_resp_ack && wb.cyc && wb.stb) cov_ack++;
+    if (m_resp_err && wb.cyc && wb.stb) cov_err++;
+    if ((m_resp_ack || m_resp_err) && !(wb.cyc && wb.stb)) cov_abandon++;
+
+    // The response to a request of this clock shows in the next one; its
+    // read data is the state of this clock, before this clock's updates. A
+    // request and a write never share a clock (the write is in a response
+    // clock), so the request registers can be taken over here.
+    m_resp_ack = 1'b0;
+    m_resp_err = 1'b0;
+    if (request) begin
+      m_req_we = wb.we;
+      m_req_addr = {wb.adr, 2'b00};
+      m_req_sel = wb.sel;
+      m_req_dat = wb.dat_w;
+      m_resp_err = model_err(wb.we, m_req_addr);
+      m_resp_ack = !m_resp_err;
+      m_resp_rdata = '0;
+      m_resp_cmp = '1;
+      if (m_resp_ack && !wb.we) begin
+        model_read(m_req_addr, m_resp_rdata, m_resp_cmp);
+        if (is_window(m_req_addr)) cov_window_ack++;
+      end
+    end
+
+    // The write of the request registered in clock c acts at the end of c+1.
+    if (write_now) begin
+      idx   = find_reg(m_req_addr);
+      wmask = byte_mask(m_req_sel);
+      case (reg_map[idx].access)
+        ACC_RW: begin
+          old_value  = m_reg[idx];
+          m_reg[idx] = ((old_value & ~wmask) | (m_req_dat & wmask)) & reg_map[idx].field;
+        end
+        ACC_W1C: w1c = m_req_dat[1:0] & {2{m_req_sel[0]}};
+        ACC_W1: begin
+          if (m_req_sel[0]) begin
+            if (m_req_dat[CTRL_ARM]) arm_nxt = 1'b1;
+            else if (m_req_dat[CTRL_STOP]) stop_nxt = 1'b1;
+            else if (m_req_dat[CTRL_FORCE]) force_nxt = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+    // IRQ_STATUS: a set wins over a clear in the same clock.
+    irq_set = {evt_done, evt_trig};
+    if ((irq_set & w1c) != '0) cov_set_wins++;
+    idx = find_reg(REG_IRQ_STATUS);
+    m_reg[idx] = 32'((m_reg[idx][1:0] & ~w1c) | irq_set);
+    // Statistics: ARM in this clock clears them and wins.
+    if (m_arm) begin
+      m_stat_cycles = 0;
+      m_stat_viol_cycles = 0;
+      m_stat_viol_or = 0;
+    end else if (stat_valid) begin
+      if (m_stat_cycles != STAT_MAX) m_stat_cycles++;
+      if (stat_viol != '0 && m_stat_viol_cycles != STAT_MAX) m_stat_viol_cycles++;
+      m_stat_viol_or = m_stat_viol_or | 32'(stat_viol);
+    end
+    if (m_arm || m_stop || m_force) cov_pulses++;
+    if (m_irq) cov_irq++;
+    m_arm   = arm_nxt;
+    m_stop  = stop_nxt;
+    m_force = force_nxt;
+    m_irq   = irq_nxt;
+
+  endfunction
+
+  // The model reads every input in the middle of the clock, where the bench
+  // and the master hold them stable (both drive just after the rising edge).
+  always @(negedge clk) begin
+    if (model_known) model_compare();
+    model_step();
+    if (cmd_arm === 1'b1) pulse_log.push_back('{wb.clk_count, CTRL_ARM});
+    if (cmd_stop === 1'b1) pulse_log.push_back('{wb.clk_count, CTRL_STOP});
+    if (cmd_force === 1'b1) pulse_log.push_back('{wb.clk_count, CTRL_FORCE});
+  end
+
+  // o_irq by clock, for the interrupt timing checks.
+  logic irq_by_clock[longint unsigned];
+  always @(negedge clk) irq_by_clock[wb.clk_count] = irq;
+
+  // ---------------------------------------------------------------- bus driver
+  // All transfers go through this one process, so the master's tasks are
+  // expanded once; callers hand over a request and wait for its end.
+  typedef struct {
+    logic abort;
+    logic write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] sel;
+    logic keep;  // wb_xfer: keep STB; wb_abort: drop CYC too
+  } bus_req_t;
+
+  bus_req_t bus_req;
+  logic bus_go;
+  logic [31:0] bus_rdata;
+  logic bus_flag;  // ERR, or for an abandon any response seen
+  event bus_done;
+
+  initial bus_go = 1'b0;
+  always begin
+    wait (bus_go);
+    if (bus_req.abort) begin
+      wb.wb_abort(bus_req.write, bus_req.addr, bus_req.data, bus_req.sel, bus_req.keep, bus_flag);
+    end else begin
+      wb.wb_xfer(bus_req.write, bus_req.addr, bus_req.data, bus_req.sel, bus_req.keep, bus_rdata,
+                 bus_flag);
+    end
+    bus_go = 1'b0;
+    ->bus_done;
+  end
+
+  task automatic bus_run(bus_req_t req, output logic [31:0] rdata, output logic flag);
+    bus_req = req;
+    bus_go  = 1'b1;
+    @(bus_done);
+    rdata = bus_rdata;
+    flag  = bus_flag;
+  endtask
+
+  task automatic bus_xfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] sel, input logic keep, output logic [31:0] rdata,
+                          output logic resp_err);
+    bus_run('{1'b0, write, addr, data, sel, keep}, rdata, resp_err);
+  endtask
+
+  task automatic bus_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] sel,
+                           output logic resp_err);
+    logic [31:0] unused_rdata;
+    bus_run('{1'b0, 1'b1, addr, data, sel, 1'b0}, unused_rdata, resp_err);
+  endtask
+
+  task automatic bus_read(input logic [11:0] addr, output logic [31:0] data, output logic resp_err);
+    bus_run('{1'b0, 1'b0, addr, 32'd0, 4'hF, 1'b0}, data, resp_err);
+  endtask
+
+  task automatic bus_abort(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] sel, input logic drop_cyc, output logic resp_seen);
+    logic [31:0] unused_rdata;
+    bus_run('{1'b1, write, addr, data, sel, drop_cyc}, unused_rdata, resp_seen);
+  endtask
+
+  // ---------------------------------------------------------------- bench tasks
+  // Every bench task starts and ends just after a rising edge.
+  task automatic clocks(int unsigned count);
+    /*verilator unroll_disable*/
+    repeat (count) @(wb.cb_m);
+  endtask
+
+  task automatic set_idle_inputs();
+    cb_s.cap_state  <= CAP_IDLE;
+    cb_s.capturing  <= 1'b0;
+    cb_s.triggered  <= 1'b0;
+    cb_s.held       <= '0;
+    cb_s.trig_index <= '0;
+    cb_s.evt_trig   <= 1'b0;
+    cb_s.evt_done   <= 1'b0;
+    cb_s.stat_valid <= 1'b0;
+    cb_s.stat_viol  <= '0;
+  endtask
+
+  task automatic set_capturing(logic on);
+    cb_s.capturing <= on;
+    cb_s.cap_state <= on ? CAP_PRE : CAP_IDLE;
+  endtask
+
+  task automatic do_reset(int unsigned count);
+    rst_n <= 1'b0;
+    clocks(count);
+    rst_n <= 1'b1;
+    clocks(1);
+  endtask
+
+  // Reads and writes with the response checked against a value from the spec.
+  task automatic read_expect(string what, logic [11:0] addr, logic [31:0] expected,
+                             logic [31:0] defined, logic err_expected);
+    logic [31:0] data;
+    logic resp_err;
+    bus_read(addr, data, resp_err);
+    checks++;
+    if (resp_err !== err_expected) begin
+      fail($sformatf("%s: read 0x%03h: ERR %0b, expected %0b", what, addr, resp_err, err_expected));
+    end else if (!err_expected && ((data ^ expected) & defined) != '0) begin
+      fail($sformatf("%s: read 0x%03h: 0x%08h, expected 0x%08h", what, addr, data, expected));
+    end else if (err_expected && data !== '0) begin
+      fail($sformatf("%s: read 0x%03h with ERR: data 0x%08h", what, addr, data));
+    end
+  endtask
+
+  task automatic write_expect(string what, logic [11:0] addr, logic [31:0] data, logic [3:0] sel,
+                              logic err_expected);
+    logic resp_err;
+    bus_write(addr, data, sel, resp_err);
+    checks++;
+    if (resp_err !== err_expected) begin
+      fail($sformatf("%s: write 0x%03h: ERR %0b, expected %0b", what, addr, resp_err, err_expected
+           ));
+    end
+  endtask
+
+  function automatic rec_t random_record();
+    rec_t rec;
+    rec = '0;
+    rec.kind = rec_kind_e'($urandom_range(0, 5));
+    rec.mark = $urandom_range(0, 1);
+    rec.be = LANES_MAX'($urandom() & LANE_FIELD);
+    rec.addr = ADDR_W_MAX'($urandom() & ADDR_FIELD);
+    rec.data = DATA_W_MAX'($urandom() & DATA_FIELD);
+    rec.viol = viol_t'($urandom());
+    rec.delta = TS_W_MAX'($urandom() & TS_FIELD);
+    return rec;
+  endfunction
+
+  // Records that differ in every word where the widths allow it, so that a
+  // wrong index shows in the data.
+  function automatic void fill_records();
+    /*verilator unroll_disable*/
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      rec_mem[slot] = random_record();
+      rec_mem[slot].delta = TS_W_MAX'((slot * 37 + 5) & TS_FIELD);
+      rec_mem[slot].data = DATA_W_MAX'((($urandom() << 8) | slot) & DATA_FIELD);
+    end
+  endfunction
+
+  function automatic logic [31:0] expected_reset(int idx);
+    case (reg_map[idx].addr)
+      REG_STATUS: return {8'd0, 8'(trig_index), 8'(held), 4'd0, triggered, cap_state};
+      default: return reg_map[idx].reset_value;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------- directed: reset, access, SEL
+  task automatic test_reset_access();
+    logic [31:0] value;
+    logic [31:0] field;
+    logic [ 3:0] sel;
+    // Reset values, through the bus and at the configuration outputs.
+    foreach (reg_map[idx]) begin
+      read_expect({"reset value ", reg_map[idx].name}, reg_map[idx].addr, expected_reset(idx), '1,
+                  1'b0);
+    end
+    checks++;
+    if (trig_cfg.src_cycle !== 1'b0 || trig_cfg.src_viol !== 1'b0 || trig_cfg.src_trip !== 1'b0 ||
+        trig_cfg.count !== 8'd1 || trig_cfg.match.kind_rd !== 1'b1 ||
+        trig_cfg.match.kind_wr !== 1'b1 || trig_cfg.match.vmask !== 9'h1FF ||
+        trig_cfg.match.aval !== '0 || trig_cfg.match.amask !== '0 || trig_cfg.match.dval !== '0 ||
+        trig_cfg.match.dmask !== '0) begin
+      fail($sformatf("o_trig_cfg after reset: 0x%h", trig_cfg));
+    end
+    checks++;
+    if (limits.l_as !== 12'd1 || limits.l_cs !== 12'd1 || limits.l_st !== 12'd3 ||
+        limits.l_hold !== 12'd1 || limits.l_to !== 12'd64 || pre_depth !== '0) begin
+      fail($sformatf("o_limits 0x%h / o_pre_depth %0d after reset", limits, pre_depth));
+    end
+    check_value("o_irq after reset", 32'(irq), 0);
+
+    // Access types: RW keeps exactly its field, RO refuses writes, W1 and W1C read 0.
+    foreach (reg_map[idx]) begin
+      field = reg_map[idx].field;
+      case (reg_map[idx].access)
+        ACC_RW: begin
+          write_expect({"all ones ", reg_map[idx].name}, reg_map[idx].addr, '1, 4'hF, 1'b0);
+          read_expect({"all ones ", reg_map[idx].name}, reg_map[idx].addr, field, '1, 1'b0);
+          write_expect({"zero ", reg_map[idx].name}, reg_map[idx].addr, '0, 4'hF, 1'b0);
+          read_expect({"zero ", reg_map[idx].name}, reg_map[idx].addr, '0, '1, 1'b0);
+          value = $urandom();
+          write_expect({"random ", reg_map[idx].name}, reg_map[idx].addr, value, 4'hF, 1'b0);
+          read_expect({"random ", reg_map[idx].name}, reg_map[idx].addr, value & field, '1, 1'b0);
+          // SEL on every byte: only the selected byte changes.
+          /*verilator unroll_disable*/
+          for (int lane = 0; lane < 4; lane++) begin
+            sel = 4'(1 << lane);
+            write_expect({"SEL clear ", reg_map[idx].name}, reg_map[idx].addr, '1, 4'hF, 1'b0);
+            write_expect({"SEL byte ", reg_map[idx].name}, reg_map[idx].addr, '0, sel, 1'b0);
+            read_expect({"SEL byte ", reg_map[idx].name}, reg_map[idx].addr, field & ~byte_mask(sel
+                        ), '1, 1'b0);
+            write_expect({"SEL zero ", reg_map[idx].name}, reg_map[idx].addr, '0, 4'hF, 1'b0);
+            write_expect({"SEL byte set ", reg_map[idx].name}, reg_map[idx].addr, '1, sel, 1'b0);
+            read_expect({"SEL byte set ", reg_map[idx].name}, reg_map[idx].addr, field & byte_mask(
+                        sel), '1, 1'b0);
+          end
+          write_expect({"SEL none ", reg_map[idx].name}, reg_map[idx].addr, '1, 4'h0, 1'b0);
+          read_expect({"SEL none ", reg_map[idx].name}, reg_map[idx].addr, field & byte_mask(
+                      4'(1 << 3)), '1, 1'b0);
+          write_expect({"restore ", reg_map[idx].name}, reg_map[idx].addr, reg_map[idx].reset_value,
+                       4'hF, 1'b0);
+        end
+        ACC_RO: begin
+          write_expect({"RO write ", reg_map[idx].name}, reg_map[idx].addr, '1, 4'hF, 1'b1);
+          write_expect({"RO write, no SEL ", reg_map[idx].name}, reg_map[idx].addr, '1, 4'h0, 1'b1);
+          read_expect({"RO after write ", reg_map[idx].name}, reg_map[idx].addr, expected_reset(idx
+                      ), '1, 1'b0);
+        end
+        default: begin
+          // W1 and W1C: a write is accepted and the register reads 0 afterwards.
+          write_expect({"write ", reg_map[idx].name}, reg_map[idx].addr, '0, 4'hF, 1'b0);
+          read_expect({"reads 0 ", reg_map[idx].name}, reg_map[idx].addr, '0, '1, 1'b0);
+        end
+      endcase
+    end
+
+    // Reset returns written registers to their reset values.
+    foreach (reg_map[idx]) begin
+      if (reg_map[idx].access == ACC_RW) begin
+        write_expect({"before reset ", reg_map[idx].name}, reg_map[idx].addr,
+                     ~reg_map[idx].reset_value, 4'hF, 1'b0);
+      end
+    end
+    do_reset(2);
+    foreach (reg_map[idx]) begin
+      read_expect({"after second reset ", reg_map[idx].name}, reg_map[idx].addr, expected_reset(idx
+                  ), '1, 1'b0);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- directed: ERR map
+  task automatic test_err_map();
+    logic [11:0] addr;
+    logic [11:0] gaps [$];
+    gaps.push_back(12'h00C);
+    gaps.push_back(12'h03C);
+    /*verilator unroll_disable*/
+    for (int word = 12'h054; word <= 12'h05C; word += 4) gaps.push_back(12'(word));
+    /*verilator unroll_disable*/
+    for (int word = 12'h06C; word <= 12'h0FC; word += 4) gaps.push_back(12'(word));
+    // 0x100-0x7FF: both ends, every 64th byte and some random words.
+    /*verilator unroll_disable*/
+    for (int word = 12'h100; word <= 12'h7FC; word += 12'h40) gaps.push_back(12'(word));
+    gaps.push_back(12'h104);
+    gaps.push_back(12'h7F8);
+    gaps.push_back(12'h7FC);
+    /*verilator unroll_disable*/
+    repeat (16) gaps.push_back(12'($urandom_range(12'h100 >> 2, 12'h7FC >> 2) << 2));
+    foreach (gaps[gap]) begin
+      read_expect("unmapped read", gaps[gap], '0, '1, 1'b1);
+      write_expect("unmapped write", gaps[gap], '1, 4'hF, 1'b1);
+    end
+    // Read-only registers refuse writes.
+    foreach (reg_map[idx]) begin
+      if (reg_map[idx].access == ACC_RO) begin
+        write_expect({"RO write ", reg_map[idx].name}, reg_map[idx].addr, 32'hA5A5_5A5A, 4'hF,
+                     1'b1);
+      end
+    end
+    // Window writes, at held and below it, capturing or not.
+    cb_s.held <= (PTR_W + 1)'(DEPTH);
+    clocks(1);
+    write_expect("window write below held", WINDOW_BASE, '0, 4'hF, 1'b1);
+    write_expect("window write last word", 12'hFFC, '0, 4'hF, 1'b1);
+    set_capturing(1'b1);
+    clocks(1);
+    write_expect("window write while capturing", WINDOW_BASE + 12'h10, '0, 4'hF, 1'b1);
+    read_expect("window read while capturing", WINDOW_BASE, '0, '1, 1'b1);
+    read_expect("window read while capturing, word 3", WINDOW_BASE + 12'hC, '0, '1, 1'b1);
+    // Guarded registers refuse writes while capturing and keep their value.
+    foreach (reg_map[idx]) begin
+      if (reg_map[idx].guarded) begin
+        write_expect({"guarded while capturing ", reg_map[idx].name}, reg_map[idx].addr,
+                     ~reg_map[idx].reset_value, 4'hF, 1'b1);
+        read_expect({"guarded value kept ", reg_map[idx].name}, reg_map[idx].addr,
+                    reg_map[idx].reset_value, '1, 1'b0);
+      end else if (reg_map[idx].access == ACC_RW) begin
+        write_expect({"not guarded while capturing ", reg_map[idx].name}, reg_map[idx].addr, '1,
+                     4'hF, 1'b0);
+        read_expect({"not guarded value ", reg_map[idx].name}, reg_map[idx].addr,
+                    reg_map[idx].field, '1, 1'b0);
+      end
+    end
+    write_expect("CTRL while capturing", REG_CTRL, 32'(1 << CTRL_STOP), 4'hF, 1'b0);
+    write_expect("IRQ_STATUS while capturing", REG_IRQ_STATUS, '1, 4'hF, 1'b0);
+    // The same guarded writes are accepted once capture has ended.
+    set_capturing(1'b0);
+    cb_s.cap_state <= CAP_STOPPED;
+    clocks(1);
+    foreach (reg_map[idx]) begin
+      if (reg_map[idx].guarded) begin
+        write_expect({"guarded after capture ", reg_map[idx].name}, reg_map[idx].addr,
+                     ~reg_map[idx].reset_value, 4'hF, 1'b0);
+        read_expect({"guarded after capture ", reg_map[idx].name}, reg_map[idx].addr,
+                    ~reg_map[idx].reset_value & reg_map[idx].field, '1, 1'b0);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- directed: window
+  task automatic test_window();
+    int unsigned held_values[$];
+    int unsigned beyond[$];
+    logic [11:0] addr;
+    fill_records();
+    held_values = '{0, 1, 2, DEPTH / 2, DEPTH - 1, DEPTH};
+    foreach (held_values[pick]) begin
+      cb_s.held <= (PTR_W + 1)'(held_values[pick]);
+      cb_s.triggered <= 1'b1;
+      cb_s.trig_index <= PTR_W'(held_values[pick] / 2);
+      cb_s.cap_state <= CAP_DONE;
+      clocks(1);
+      read_expect("STATUS with records held", REG_STATUS, {
+                  8'd0, 8'(held_values[pick] / 2), 8'(held_values[pick]), 4'd0, 1'b1, CAP_DONE}, '1,
+                  1'b0);
+      /*verilator unroll_disable*/
+      for (int index = 0; index < held_values[pick]; index++) begin
+        /*verilator unroll_disable*/
+        for (int word = 0; word < WINDOW_WORDS; word++) begin
+          addr = 12'(WINDOW_BASE + 16 * index + 4 * word);
+          read_expect($sformatf(
+                      "window record %0d word %0d, held %0d", index, word, held_values[pick]), addr,
+                      window_word(rec_mem[index], word), '1, 1'b0);
+        end
+      end
+      // At and beyond held: ERR, for every word.
+      beyond = '{held_values[pick], held_values[pick] + 1, DEPTH - 1, DEPTH, WINDOW_SLOTS - 1};
+      foreach (beyond[pos]) begin
+        if (beyond[pos] >= held_values[pick] && beyond[pos] < WINDOW_SLOTS) begin
+          /*verilator unroll_disable*/
+          for (int word = 0; word < WINDOW_WORDS; word++) begin
+            addr = 12'(WINDOW_BASE + 16 * beyond[pos] + 4 * word);
+            read_expect($sformatf(
+                        "window record %0d at or beyond held %0d", beyond[pos], held_values[pick]),
+                        addr, '0, '1, 1'b1);
+          end
+        end
+      end
+    end
+    // Every slot of the window above DEPTH is beyond any held count.
+    /*verilator unroll_disable*/
+    for (int index = DEPTH; index < WINDOW_SLOTS; index++) begin
+      read_expect("window slot above DEPTH", 12'(WINDOW_BASE + 16 * index), '0, '1, 1'b1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- directed: CTRL pulses
+  task automatic test_ctrl();
+    logic resp_err;
+    int expected_which;
+    logic [31:0] value;
+    /*verilator unroll_disable*/
+    for (int pass = 0; pass < 3; pass++) begin
+      /*verilator unroll_disable*/
+      for (int bits = 0; bits < 8; bits++) begin
+        // Pass 1 adds random upper bits; pass 2 writes with SEL byte 0 off.
+        value = (pass == 1) ? (($urandom() & ~32'h7) | 32'(bits)) : 32'(bits);
+        pulse_log.delete();
+        bus_write(REG_CTRL, value, (pass == 2) ? 4'hE : 4'hF, resp_err);
+        clocks(3);
+        expected_which = -1;
+        if (pass != 2) begin
+          if (bits[CTRL_ARM]) expected_which = CTRL_ARM;
+          else if (bits[CTRL_STOP]) expected_which = CTRL_STOP;
+          else if (bits[CTRL_FORCE]) expected_which = CTRL_FORCE;
+        end
+        checks++;
+        if (resp_err !== 1'b0) fail($sformatf("CTRL write 0x%08h: ERR", value));
+        if (expected_which < 0) begin
+          if (pulse_log.size() != 0) begin
+            fail($sformatf(
+                 "CTRL 0x%08h sel %0h: %0d pulse(s), expected none",
+                 value,
+                 (pass == 2) ? 4'hE : 4'hF,
+                 pulse_log.size()
+                 ));
+          end
+        end else if (pulse_log.size() != 1 || pulse_log[0].which != expected_which ||
+                     pulse_log[0].clock != wb.last_resp_clk + 1 ||
+                     pulse_log[0].clock != wb.last_req_clk + 2) begin
+          fail($sformatf(
+               "CTRL 0x%08h: %0d pulse(s), first %0d at clock %0d; expected %0d at %0d",
+               value,
+               pulse_log.size(),
+               pulse_log.size() ? pulse_log[0].which : -1,
+               pulse_log.size() ? pulse_log[0].clock : 0,
+               expected_which,
+               wb.last_resp_clk + 1
+               ));
+        end
+      end
+    end
+    // Pulses also while capturing: the registers do not filter them.
+    set_capturing(1'b1);
+    clocks(1);
+    pulse_log.delete();
+    bus_write(REG_CTRL, 32'(1 << CTRL_FORCE), 4'hF, resp_err);
+    clocks(2);
+    checks++;
+    if (pulse_log.size() != 1 || pulse_log[0].which != CTRL_FORCE) begin
+      fail("FORCE_TRIGGER while capturing: no single FORCE pulse");
+    end
+    set_capturing(1'b0);
+    clocks(1);
+    read_expect("CTRL reads 0", REG_CTRL, '0, '1, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- directed: interrupt
+  task automatic check_irq_at(string what, longint unsigned clock, logic expected);
+    checks++;
+    if (!irq_by_clock.exists(clock))
+      fail($sformatf("%s: no o_irq sample at clock %0d", what, clock));
+    else if (irq_by_clock[clock] !== expected) begin
+      fail($sformatf(
+           "%s: o_irq %0b at clock %0d, expected %0b", what, irq_by_clock[clock], clock, expected));
+    end
+  endtask
+
+  task automatic test_irq();
+    longint unsigned event_clock;
+    longint unsigned ack_clock;
+    logic resp_err;
+    // Set by the events, read back, no interrupt while disabled.
+    event_clock = wb.cb_m.clk_count + 1;
+    cb_s.evt_trig <= 1'b1;
+    clocks(1);
+    cb_s.evt_trig <= 1'b0;
+    clocks(3);
+    check_irq_at("disabled", event_clock + 2, 1'b0);
+    read_expect("TRIGGERED set", REG_IRQ_STATUS, 32'h1, '1, 1'b0);
+    cb_s.evt_done <= 1'b1;
+    clocks(1);
+    cb_s.evt_done <= 1'b0;
+    clocks(1);
+    read_expect("DONE set", REG_IRQ_STATUS, 32'h3, '1, 1'b0);
+    // Enabling DONE raises o_irq two clocks after the ACK clock: the enable
+    // changes at the end of the ACK clock and the flop follows one clock later.
+    write_expect("enable DONE", REG_IRQ_ENABLE, 32'h2, 4'hF, 1'b0);
+    ack_clock = wb.last_resp_clk;
+    clocks(3);
+    check_irq_at("enable DONE: ACK clock +1", ack_clock + 1, 1'b0);
+    check_irq_at("enable DONE: ACK clock +2", ack_clock + 2, 1'b1);
+    // W1C of TRIGGERED only leaves DONE and o_irq.
+    write_expect("clear TRIGGERED", REG_IRQ_STATUS, 32'h1, 4'hF, 1'b0);
+    read_expect("TRIGGERED cleared", REG_IRQ_STATUS, 32'h2, '1, 1'b0);
+    check_irq_at("DONE still pending", wb.cb_m.clk_count, 1'b1);
+    // Writing 0 and writing with SEL byte 0 off clear nothing.
+    write_expect("W1C zero", REG_IRQ_STATUS, 32'h0, 4'hF, 1'b0);
+    write_expect("W1C without SEL", REG_IRQ_STATUS, 32'h3, 4'hE, 1'b0);
+    read_expect("W1C no effect", REG_IRQ_STATUS, 32'h2, '1, 1'b0);
+    // Clearing DONE drops o_irq two clocks after the ACK clock.
+    write_expect("clear DONE", REG_IRQ_STATUS, 32'h2, 4'hF, 1'b0);
+    ack_clock = wb.last_resp_clk;
+    clocks(3);
+    check_irq_at("clear DONE: ACK clock +1", ack_clock + 1, 1'b1);
+    check_irq_at("clear DONE: ACK clock +2", ack_clock + 2, 1'b0);
+    read_expect("all cleared", REG_IRQ_STATUS, 32'h0, '1, 1'b0);
+    // With TRIGGERED enabled: the event in clock t shows in o_irq in t+2.
+    write_expect("enable both", REG_IRQ_ENABLE, 32'h3, 4'hF, 1'b0);
+    clocks(2);
+    event_clock = wb.cb_m.clk_count + 1;
+    cb_s.evt_trig <= 1'b1;
+    clocks(1);
+    cb_s.evt_trig <= 1'b0;
+    clocks(3);
+    check_irq_at("event: clock +1", event_clock + 1, 1'b0);
+    check_irq_at("event: clock +2", event_clock + 2, 1'b1);
+    // Disabling drops o_irq with the same latency as a clear.
+    write_expect("disable", REG_IRQ_ENABLE, 32'h0, 4'hF, 1'b0);
+    ack_clock = wb.last_resp_clk;
+    clocks(3);
+    check_irq_at("disable: ACK clock +1", ack_clock + 1, 1'b1);
+    check_irq_at("disable: ACK clock +2", ack_clock + 2, 1'b0);
+    write_expect("enable again", REG_IRQ_ENABLE, 32'h1, 4'hF, 1'b0);
+    // Set wins: the event lands in the ACK clock of the clear.
+    fork
+      bus_write(REG_IRQ_STATUS, 32'h1, 4'hF, resp_err);
+      begin
+        clocks(1);
+        cb_s.evt_trig <= 1'b1;
+        clocks(1);
+        cb_s.evt_trig <= 1'b0;
+      end
+    join
+    checks++;
+    if (wb.last_resp_clk != wb.last_req_clk + 1) fail("set-wins case: response clock");
+    read_expect("set wins over W1C", REG_IRQ_STATUS, 32'h1, '1, 1'b0);
+    clocks(2);
+    check_irq_at("set wins: o_irq stays", wb.cb_m.clk_count, 1'b1);
+    // An event one clock after the ACK clock sets the bit again after the clear.
+    fork
+      bus_write(REG_IRQ_STATUS, 32'h1, 4'hF, resp_err);
+      begin
+        clocks(2);
+        cb_s.evt_done <= 1'b1;
+        clocks(1);
+        cb_s.evt_done <= 1'b0;
+      end
+    join
+    read_expect("clear then set", REG_IRQ_STATUS, 32'h2, '1, 1'b0);
+    // Both events at once, both cleared at once.
+    cb_s.evt_trig <= 1'b1;
+    cb_s.evt_done <= 1'b1;
+    clocks(1);
+    cb_s.evt_trig <= 1'b0;
+    cb_s.evt_done <= 1'b0;
+    clocks(1);
+    read_expect("both set", REG_IRQ_STATUS, 32'h3, '1, 1'b0);
+    write_expect("clear both", REG_IRQ_STATUS, '1, 4'hF, 1'b0);
+    read_expect("both cleared", REG_IRQ_STATUS, 32'h0, '1, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- directed: statistics
+  task automatic send_stat(viol_t viol);
+    cb_s.stat_valid <= 1'b1;
+    cb_s.stat_viol  <= viol;
+    clocks(1);
+    cb_s.stat_valid <= 1'b0;
+    cb_s.stat_viol  <= '0;
+  endtask
+
+  task automatic test_stats();
+    int unsigned count_all;
+    int unsigned count_viol;
+    logic [31:0] viol_or;
+    viol_t viol;
+    logic resp_err;
+    set_capturing(1'b1);
+    clocks(1);
+    count_all = 0;
+    count_viol = 0;
+    viol_or = 0;
+    /*verilator unroll_disable*/
+    for (int rec_i = 0; rec_i < 200; rec_i++) begin
+      viol = ($urandom_range(0, 2) == 0) ? viol_t'(1 << $urandom_range(0, VIOL_W - 1)) : '0;
+      send_stat(viol);
+      count_all++;
+      if (viol != '0) count_viol++;
+      viol_or |= 32'(viol);
+      if ($urandom_range(0, 1) == 0) clocks($urandom_range(1, 3));
+    end
+    read_expect("STAT_CYCLES", REG_STAT_CYCLES, count_all, '1, 1'b0);
+    read_expect("STAT_VIOL_CYCLES", REG_STAT_VIOL_CYCLES, count_viol, '1, 1'b0);
+    read_expect("STAT_VIOL_OR", REG_STAT_VIOL_OR, viol_or, '1, 1'b0);
+    // ARM clears them; a record in the ARM pulse clock is not counted.
+    fork
+      bus_write(REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, resp_err);
+      begin
+        clocks(2);
+        send_stat(viol_t'(9'h100));
+      end
+    join
+    clocks(2);
+    read_expect("STAT_CYCLES after ARM", REG_STAT_CYCLES, 0, '1, 1'b0);
+    read_expect("STAT_VIOL_CYCLES after ARM", REG_STAT_VIOL_CYCLES, 0, '1, 1'b0);
+    read_expect("STAT_VIOL_OR after ARM", REG_STAT_VIOL_OR, 0, '1, 1'b0);
+    // A record in the clock right after ARM counts.
+    fork
+      bus_write(REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, resp_err);
+      begin
+        clocks(3);
+        send_stat(viol_t'(9'h003));
+      end
+    join
+    clocks(1);
+    read_expect("STAT_CYCLES, record after ARM", REG_STAT_CYCLES, 1, '1, 1'b0);
+    read_expect("STAT_VIOL_CYCLES, record after ARM", REG_STAT_VIOL_CYCLES, 1, '1, 1'b0);
+    read_expect("STAT_VIOL_OR, record after ARM", REG_STAT_VIOL_OR, 3, '1, 1'b0);
+    // Records with no violation count only in STAT_CYCLES.
+    /*verilator unroll_disable*/
+    repeat (5) send_stat('0);
+    read_expect("STAT_CYCLES, clean records", REG_STAT_CYCLES, 6, '1, 1'b0);
+    read_expect("STAT_VIOL_CYCLES, clean records", REG_STAT_VIOL_CYCLES, 1, '1, 1'b0);
+    // STOP and FORCE do not clear.
+    write_expect("STOP", REG_CTRL, 32'(1 << CTRL_STOP), 4'hF, 1'b0);
+    write_expect("FORCE", REG_CTRL, 32'(1 << CTRL_FORCE), 4'hF, 1'b0);
+    read_expect("STAT_CYCLES after STOP/FORCE", REG_STAT_CYCLES, 6, '1, 1'b0);
+    // Reset clears them.
+    do_reset(1);
+    read_expect("STAT_CYCLES after reset", REG_STAT_CYCLES, 0, '1, 1'b0);
+    set_capturing(1'b0);
+    clocks(1);
+  endtask
+
+  // ---------------------------------------------------------------- directed: CONFIG
+  task automatic test_config();
+    read_expect("CONFIG0", REG_CONFIG0, {8'(TS_W), 8'(ADDR_W), 8'(DATA_W), 8'(DEPTH)}, '1, 1'b0);
+    read_expect("CONFIG1", REG_CONFIG1, {8'd0, 8'd4, 8'(WCNT_W), 8'(TCNT_W)}, '1, 1'b0);
+    read_expect("ID", REG_ID, 32'h5254_0100, '1, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- directed: abandon, held STB
+  task automatic test_abort_b2b();
+    logic seen;
+    logic resp_err;
+    logic [31:0] data;
+    longint unsigned resp_clocks[$];
+    // A write abandoned before the response has no effect, with CYC dropped or kept.
+    /*verilator unroll_disable*/
+    for (int keep_cyc = 0; keep_cyc < 2; keep_cyc++) begin
+      bus_abort(1'b1, REG_TRIG_ADDR_VAL, '1, 4'hF, keep_cyc == 0, seen);
+      check_value("abandoned write: response seen", 32'(seen), 0);
+      read_expect("abandoned write: no effect", REG_TRIG_ADDR_VAL, '0, '1, 1'b0);
+      pulse_log.delete();
+      bus_abort(1'b1, REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, keep_cyc == 0, seen);
+      clocks(2);
+      check_value("abandoned CTRL write: response seen", 32'(seen), 0);
+      check_value("abandoned CTRL write: pulses", pulse_log.size(), 0);
+      bus_abort(1'b0, REG_ID, '0, 4'hF, keep_cyc == 0, seen);
+      check_value("abandoned read: response seen", 32'(seen), 0);
+      bus_abort(1'b0, 12'h00C, '0, 4'hF, keep_cyc == 0, seen);
+      check_value("abandoned ERR read: response seen", 32'(seen), 0);
+      bus_abort(1'b1, REG_IRQ_ENABLE, '1, 4'hF, keep_cyc == 0, seen);
+      read_expect("abandoned IRQ_ENABLE write", REG_IRQ_ENABLE, '0, '1, 1'b0);
+    end
+    // Held STB: one response per request, every other clock, each seeing the
+    // effect of the write before it.
+    resp_clocks.delete();
+    bus_xfer(1'b1, REG_TRIG_ADDR_VAL, 32'h5, 4'hF, 1'b1, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    check_value("held STB: write ERR", 32'(resp_err), 0);
+    bus_xfer(1'b0, REG_TRIG_ADDR_VAL, '0, 4'hF, 1'b1, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    check_value("held STB: read after write", data, 32'h5 & ADDR_FIELD);
+    bus_xfer(1'b1, REG_LIMIT_AS, 32'h2, 4'hF, 1'b1, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    bus_xfer(1'b0, 12'h03C, '0, 4'hF, 1'b1, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    check_value("held STB: ERR in a run", 32'(resp_err), 1);
+    bus_xfer(1'b0, REG_LIMIT_AS, '0, 4'hF, 1'b1, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    check_value("held STB: read after ERR", data, 32'h2);
+    check_value("held STB: ERR cleared", 32'(resp_err), 0);
+    pulse_log.delete();
+    bus_xfer(1'b1, REG_CTRL, 32'(1 << CTRL_STOP), 4'hF, 1'b1, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    bus_xfer(1'b0, REG_ID, '0, 4'hF, 1'b0, data, resp_err);
+    resp_clocks.push_back(wb.last_resp_clk);
+    check_value("held STB: ID", data, ID_VALUE);
+    /*verilator unroll_disable*/
+    for (int pos = 1; pos < resp_clocks.size(); pos++) begin
+      check_value($sformatf("held STB: response %0d two clocks after the one before", pos),
+                  32'(resp_clocks[pos] - resp_clocks[pos-1]), 2);
+    end
+    checks++;
+    if (pulse_log.size() != 1 || pulse_log[0].which != CTRL_STOP ||
+        pulse_log[0].clock != resp_clocks[5] + 1) begin
+      fail("held STB: STOP pulse not in the clock after its ACK clock");
+    end
+    // A new request right after an abandoned one is answered normally.
+    bus_abort(1'b1, REG_LIMIT_CS, 32'h7, 4'hF, 1'b1, seen);
+    write_expect("after abandon", REG_LIMIT_CS, 32'h6, 4'hF, 1'b0);
+    read_expect("after abandon", REG_LIMIT_CS, 32'h6 & TCNT_FIELD, '1, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- directed: guard timing
+  // The guard is decided in the request clock: a write requested before
+  // capture starts is ACKed and acts at the end of its ACK clock; one
+  // requested while capturing is refused even if capture ends before the
+  // response.
+  task automatic test_guard_timing();
+    logic resp_err;
+    fork
+      bus_write(REG_TRIG_ADDR_VAL, 32'h3, 4'hF, resp_err);
+      begin
+        clocks(1);
+        set_capturing(1'b1);
+      end
+    join
+    check_value("guard: request before capture, ERR", 32'(resp_err), 0);
+    clocks(1);
+    check_value("guard: request before capture, o_trig_cfg", 32'(trig_cfg.match.aval),
+                32'h3 & ADDR_FIELD);
+    fork
+      bus_write(REG_TRIG_ADDR_VAL, 32'h0, 4'hF, resp_err);
+      begin
+        clocks(1);
+        set_capturing(1'b0);
+      end
+    join
+    check_value("guard: request while capturing, ERR", 32'(resp_err), 1);
+    read_expect("guard: request while capturing, value kept", REG_TRIG_ADDR_VAL, 32'h3 & ADDR_FIELD,
+                '1, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- random traffic
+  logic side_random;
+  logic capture_next;
+
+  // Capture-side inputs change at random while side_random is set.
+  always @(wb.cb_m) begin
+    if (side_random) begin
+      // Capture state: PRE or POST while capturing, else IDLE, DONE or STOPPED.
+      capture_next = capturing;
+      if ($urandom_range(0, 40) == 0) begin
+        capture_next = !capturing;
+        cb_s.capturing <= capture_next;
+        cb_s.cap_state <= capture_next ? cap_state_e'($urandom_range(
+            1, 2
+        )) : cap_state_e'($urandom_range(
+            0, 1
+        ) ? 3 : 4);
+      end
+      if ($urandom_range(0, 20) == 0) cb_s.held <= (PTR_W + 1)'($urandom_range(0, DEPTH));
+      if ($urandom_range(0, 20) == 0) cb_s.triggered <= $urandom_range(0, 1);
+      if ($urandom_range(0, 20) == 0) cb_s.trig_index <= PTR_W'($urandom());
+      cb_s.evt_trig   <= $urandom_range(0, 30) == 0;
+      cb_s.evt_done   <= $urandom_range(0, 30) == 0;
+      // Cycle records leave the trigger only in a capturing clock that
+      // follows a capturing clock.
+      cb_s.stat_valid <= capturing && capture_next && ($urandom_range(0, 2) == 0);
+      cb_s.stat_viol  <= ($urandom_range(0, 1) == 0) ? viol_t'($urandom()) : '0;
+    end
+  end
+
+  function automatic logic [11:0] random_addr();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 45) return reg_map[$urandom_range(0, reg_map.size()-1)].addr;
+    // Extra weight on the registers with side effects.
+    if (pick < 50) return $urandom_range(0, 1) ? REG_IRQ_STATUS : REG_CTRL;
+    if (pick < 60) return 12'($urandom_range(12'h054 >> 2, 12'h0FC >> 2) << 2);
+    if (pick < 85) begin
+      return 12'(WINDOW_BASE + 16 * $urandom_range(0, (DEPTH + 4 < WINDOW_SLOTS) ? DEPTH + 4 :
+                                                   WINDOW_SLOTS - 1) + 4 * $urandom_range(0, 3));
+    end
+    return 12'($urandom_range(0, 12'hFFC >> 2) << 2);
+  endfunction
+
+  task automatic test_random(int unsigned ops);
+    logic [11:0] addr;
+    logic write;
+    logic [31:0] data;
+    logic [3:0] sel;
+    logic resp_err;
+    logic seen;
+    int unsigned burst;
+    fill_records();
+    side_random = 1'b1;
+    /*verilator unroll_disable*/
+    for (int unsigned op = 0; op < ops; op++) begin
+      wb.idle_clocks = $urandom_range(0, 3) == 0 ? $urandom_range(1, 3) : 0;
+      addr = random_addr();
+      write = $urandom_range(0, 1);
+      sel = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF;
+      data = $urandom();
+      // CTRL writes would arm all the time; keep them rarer than the rest.
+      if (write && addr == REG_CTRL && $urandom_range(0, 1) != 0) write = 1'b0;
+      if (write && addr == REG_CTRL && $urandom_range(0, 1) != 0)
+        data = 32'(1 << $urandom_range(0, 2));
+      case ($urandom_range(
+          0, 19
+      ))
+        0: bus_abort(write, addr, data, sel, $urandom_range(0, 1), seen);
+        1, 2: begin
+          burst = $urandom_range(2, 5);
+          /*verilator unroll_disable*/
+          for (int unsigned pos = 0; pos < burst; pos++) begin
+            bus_xfer(write, addr, data, sel, pos + 1 < burst, data, resp_err);
+            addr  = random_addr();
+            write = $urandom_range(0, 1) && addr != REG_CTRL;
+            data  = $urandom();
+          end
+        end
+        3: begin
+          if ($urandom_range(0, 20) == 0) begin
+            side_random = 1'b0;
+            do_reset($urandom_range(1, 3));
+            side_random = 1'b1;
+          end
+        end
+        default: bus_xfer(write, addr, data, sel, 1'b0, data, resp_err);
+      endcase
+    end
+    side_random = 1'b0;
+    wb.idle_clocks = 0;
+    $display(
+        "random: ACK %0d ERR %0d abandoned %0d pulses %0d irq clocks %0d set-wins %0d window %0d",
+        cov_ack, cov_err, cov_abandon, cov_pulses, cov_irq, cov_set_wins, cov_window_ack);
+    checks++;
+    if (cov_ack == 0 || cov_err == 0 || cov_abandon == 0 || cov_pulses == 0 || cov_irq == 0 ||
+        cov_window_ack == 0) begin
+      fail("random: a response kind was never reached; the stimulus is too weak");
+    end
+  endtask
+
+  // ---------------------------------------------------------------- main
+  initial begin
+    string test_name;
+    int unsigned seed;
+    int unsigned ops;
+    int unsigned problems;
+    checks = 0;
+    errors = 0;
+    model_known = 1'b0;
+    side_random = 1'b0;
+    cov_ack = 0;
+    cov_err = 0;
+    cov_abandon = 0;
+    cov_pulses = 0;
+    cov_irq = 0;
+    cov_set_wins = 0;
+    cov_window_ack = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_access";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    void'($urandom(seed));
+    build_reg_map();
+    model_reset();
+    /*verilator unroll_disable*/
+    for (int slot = 0; slot < DEPTH; slot++) rec_mem[slot] = '0;
+    rst_n = 1'b0;
+    set_idle_inputs();
+    wb.wb_idle();
+    clocks(3);
+    rst_n <= 1'b1;
+    clocks(1);
+    $display("tb_regs: test %s, seed %0d, DATA_W %0d ADDR_W %0d DEPTH %0d TS_W %0d TCNT_W %0d",
+             test_name, seed, DATA_W, ADDR_W, DEPTH, TS_W, TCNT_W);
+    case (test_name)
+      "reset_access": test_reset_access();
+      "err_map": test_err_map();
+      "window": test_window();
+      "ctrl": test_ctrl();
+      "irq": test_irq();
+      "stats": test_stats();
+      "config": test_config();
+      "abort_b2b": test_abort_b2b();
+      "guard_timing": test_guard_timing();
+      "random": test_random(ops);
+      default: $fatal(1, "unknown +test=%s", test_name);
+    endcase
+    clocks(4);
+    problems = u_wb_checker.report();
+    checks++;
+    if (problems != 0) fail($sformatf("Wishbone checker: %0d problem(s)", problems));
+    $display("tb_regs: %0d checks, %0d errors", checks, errors);
+    if (errors != 0 || checks == 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_regs: %0d errors, %0d checks", errors, checks);
+    end
+    $display("TEST PASSED: tb_regs %s %0d checks", test_name, checks);
+    $finish;
+  end
+
+endmodule
