@@ -253,6 +253,14 @@ module rt_capture_ctrl
   a_post_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == CAP_POST) |-> ((wr_ptr_r - start_ptr_r) == held_r[PTR_W-1:0]));
+  // There is always room in POST, and a POST write lands after the trigger
+  // record, never on the oldest held slot.
+  a_post_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_POST) |-> (held_r < HELD_FULL));
+  a_post_past_trig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ram_we && (state_r == CAP_POST)) |-> ((o_ram_waddr - start_ptr_r) > trig_index_r));
   a_post_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == CAP_POST) |-> (post_cnt_r != '0));

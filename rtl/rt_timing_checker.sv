@@ -174,9 +174,9 @@ module rt_timing_checker
   a_cyc_only_after_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cyc_valid |-> chk_desc_valid_r);
   // A zero timeout limit never times out.
-  a_timeout_limit :
+  a_timeout_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_timeout |-> (i_limits.l_to[WCNT_W-1:0] != '0));
+    o_timeout == ((i_limits.l_to[WCNT_W-1:0] != '0) && (i_live_run > i_limits.l_to[WCNT_W-1:0])));
 
   // Each flag against its rule, from the descriptor and limits it was built from.
   a_flag_short_as :
