@@ -22,7 +22,7 @@ max_G     := DATA_W=32 ADDR_W=16 DEPTH=128 TS_W=24 TCNT_W=12
 
 .PHONY: all lint test elab tools-lint tools-test tools-elab clean
 
-all: lint test elab
+all: lint elab formal test
 
 define need_tool
 	@command -v $(1) >/dev/null || { echo "error: $(1) not found; $(2) cannot run" >&2; exit 1; }
@@ -43,7 +43,7 @@ lint: tools-lint
 	  $(SLANG) -q --error-limit=0 -Wextra -f $(RTL_F) --top ribbon_trace $$g; \
 	done
 	@echo "lint: verible format check"
-	@$(VERIBLE_FORMAT) --verify --inplace $(RTL_SRCS) $(TB_SRCS) >/dev/null
+	@$(VERIBLE_FORMAT) --verify --inplace $(RTL_SRCS) $(TB_SRCS) $(wildcard formal/*.sv) >/dev/null
 	@echo "lint: passed"
 
 # ---------------------------------------------------------------- elab
@@ -123,7 +123,7 @@ test: tools-test
 	  else fail=$$((fail+1)); fi; \
 	done; \
 	echo "test: $$xfail known failure(s), listed in README.md"; \
-	echo "$$pass passed, $$fail failed"; \
+	echo "test: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
 # Run one test: make run-NAME
@@ -134,6 +134,9 @@ run-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- formal
+include formal/formal.mk
 
 # ---------------------------------------------------------------- pnr
 # Layout with the stock OpenROAD flow, outside the per-landing CI. The work

@@ -1,0 +1,38 @@
+# rt_cycle_decoder: IDLE the clock after any idle sample, never three
+# descriptors in a row, at most floor(L/2) + 1 closes in L samples
+# (doc/spec.rst, Bus phase model). The framing does not depend on the widths:
+# DATA_W 16 (two lanes), ADDR_W 2, TCNT_W 4, and DATA_W 32, ADDR_W 4, TCNT_W 8
+# (wide). The timeout is a free input (free) or comes from rt_timing_checker
+# with free limits (chk). prove_free_kind repeats prove_free by k-induction
+# (depth 8: the close-rate window is 8 samples). Run from build/formal
+# (formal/formal.mk).
+[tasks]
+prove_free prove free
+prove_free_kind prove_kind free
+prove_chk prove chk
+prove_free_wide prove free_wide
+cover_chk cover chk
+
+[options]
+prove: mode prove
+prove_kind: mode prove
+prove_kind: depth 8
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+prove_kind: smtbmc yices
+cover: smtbmc yices
+
+[script]
+free: read_slang -DSYNTHESIS -G USE_CHECKER=0 --top fv_cycle_decoder rt_pkg.sv rt_cycle_decoder.sv rt_timing_checker.sv fv_cycle_decoder.sv
+chk: read_slang -DSYNTHESIS -G USE_CHECKER=1 --top fv_cycle_decoder rt_pkg.sv rt_cycle_decoder.sv rt_timing_checker.sv fv_cycle_decoder.sv
+free_wide: read_slang -DSYNTHESIS -G USE_CHECKER=0 -G DATA_W=32 -G ADDR_W=4 -G TCNT_W=8 --top fv_cycle_decoder rt_pkg.sv rt_cycle_decoder.sv rt_timing_checker.sv fv_cycle_decoder.sv
+prep -top fv_cycle_decoder
+
+[files]
+../../rtl/rt_pkg.sv
+../../rtl/rt_cycle_decoder.sv
+../../rtl/rt_timing_checker.sv
+../../formal/fv_cycle_decoder.sv
