@@ -149,3 +149,12 @@ pnr:
 	@mkdir -p $(PNR_DIR)
 	cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	  WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS)
+	@logs=$(PNR_DIR)/logs/sky130hd/ribbon_trace/base; \
+	get() { sed -n "s/.*\"$$1\": *\([-0-9.e+]*\).*/\1/p" $$logs/$$2 | tail -n 1; }; \
+	drc=$$(get detailedroute__route__drc_errors 5_2_route.json); \
+	ant=$$(get detailedroute__antenna__violating__nets 5_2_route.json); \
+	setup=$$(get finish__timing__setup__ws 6_report.json); \
+	hold=$$(get finish__timing__hold__ws 6_report.json); \
+	echo "pnr: router DRC $$drc, antenna nets $$ant, worst setup slack $$setup ns, worst hold slack $$hold ns (slow and fast corners)"; \
+	[ -n "$$drc" ] && [ -n "$$ant" ] && [ -n "$$setup" ] && [ -n "$$hold" ] && [ "$$drc" = 0 ] && [ "$$ant" = 0 ] \
+	  && awk "BEGIN { exit !($$setup >= 0 && $$hold >= 0) }" || { echo "pnr: FAILED" >&2; exit 1; }
