@@ -91,8 +91,8 @@ $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $(RTL_SRCS)
 endif
 $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	@mkdir -p $$(@D)
-	@cd $$(@D) && { timeout 600 $(CURDIR)/$$< +verilator+seed+$$($(1)_SEED) +verilator+rand+reset+2 \
-	    +seed=$$($(1)_SEED) $$($(1)_ARGS) > sim.log 2>&1; echo $$$$? > exit_code; }
+	@cd $$(@D) && { rc=0; timeout 600 $(CURDIR)/$$< +verilator+seed+$$($(1)_SEED) +verilator+rand+reset+2 \
+	    +seed=$$($(1)_SEED) $$($(1)_ARGS) > sim.log 2>&1 || rc=$$$$?; echo $$$$rc > exit_code; }
 	@cd $$(@D) && if [ "$$$$(cat exit_code)" = 0 ] && grep -q '^TEST PASSED' sim.log \
 	    && ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED' sim.log \
 	    $$(if $$($(1)_POST),&& { ( $$($(1)_POST) ) > post.log 2>&1; }); \

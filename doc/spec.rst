@@ -607,15 +607,30 @@ offset name               access reset                 fields
 CTRL, TRIG_*, PRE_DEPTH and LIMIT_* writes act at the end of the ACK clock.
 ARM, STOP and FORCE_TRIGGER reach the capture path as one-clock pulses in the
 clock after the ACK clock (the ARM clock a of Timestamps). Statistics count the
-cycle records that leave the trigger stage while capturing; ARM clears them.
+cycle records that the trigger stage accepts (those it sees in a capturing
+clock, Record sources), one clock later as they leave it; a record accepted in
+the STOP clock or in the clock of the write that ends the capture is counted,
+though it is not written. ARM clears them, and a record leaving the trigger
+stage in the ARM clock is not counted.
 
 Interrupt
 =========
 
-IRQ_STATUS.TRIGGERED is set when the marked record is written; IRQ_STATUS.DONE
-when the capture enters DONE. A set in the same clock as a write-one-to-clear
-wins. ``o_irq`` is a flop holding OR(IRQ_STATUS & IRQ_ENABLE) of the previous
-clock: a level, cleared by clearing the status bit or the enable.
+The capture control signals each event with a registered one-clock pulse in
+the first clock that STATUS shows it: TRIGGERED in the clock after the marked
+record's write, DONE in the first DONE clock. The register file sets the
+IRQ_STATUS bit from that pulse, so IRQ_STATUS shows the event one clock after
+STATUS does. A set in the same clock as a write-one-to-clear wins. ``o_irq`` is
+a flop holding OR(IRQ_STATUS & IRQ_ENABLE) of the previous clock: a level,
+cleared by clearing the status bit or the enable.
+
+::
+
+   clock                 w          w+1        w+2        w+3
+   marked record write   ───▲ (end of w)
+   STATUS.TRIGGERED      ___________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   IRQ_STATUS.TRIGGERED  ______________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   o_irq (enabled)       __________________________________/‾‾‾
 
 Latency summary
 ===============
@@ -630,6 +645,8 @@ i_trip edge first sampled at edge p              trip event p+2, stamped p+5
 Wishbone request seen in clock c                 ACK or ERR in c+1
 CTRL write request in clock c                    ARM / STOP / FORCE pulse in c+2
 pins idle at edge k                              decoder IDLE after edge k+1
+marked record written at the end of clock w      STATUS.TRIGGERED in w+1,
+                                                 IRQ_STATUS in w+2, o_irq in w+3
 IRQ_STATUS or IRQ_ENABLE change                  o_irq one clock later
 ================================================ =============================
 
