@@ -492,7 +492,12 @@ Capture control
                   └── STOP ──► STOPPED ◄── STOP ──┘
 
 Capturing means PRE or POST. ARM from any state clears the pointers, the
-trigger, the stamper, the FIFO and the statistics and enters PRE. STOP ends PRE
+trigger, the stamper, the FIFO and the statistics and enters PRE. Records whose
+trigger stage is the ARM clock or earlier belong to the old capture and are
+dropped wherever they are (trigger output, stamper, FIFO, buffer write); no
+TS_WRAP marker is made in the ARM clock. The first records of the new capture
+are those at the trigger stage in the clock after ARM; a trip event already in
+the trigger's alignment delay is one of them if it reaches the stage then. STOP ends PRE
 or POST and is ignored elsewhere. A record is written to the buffer only in a
 capturing clock; in the STOP clock and after DONE, FIFO records are drained and
 dropped.
