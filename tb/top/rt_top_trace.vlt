@@ -1,0 +1,4 @@
+`verilator_config
+// The traced build dumps the bus pins for sigrok, whose VCD input reads
+// 1-bit signals only: keep the shared package's constants out of the dump.
+tracing_off -file "*rtl/rt_pkg.sv"

@@ -1,0 +1,67 @@
+# Top-level bench of ribbon_trace: directed cases, random rounds on fixed
+# seeds and the target measurements, on nine builds (DEPTH 16 / 64 / 128 x
+# DATA_W 8 / 16 / 32); the default build is traced for the sigrok check.
+TOP_SRCS := tb/top/rt_top_trace.vlt tb/common/rt_wb_if.sv tb/common/rt_wb_checker.sv tb/top/rt_top_pkg.sv \
+            tb/top/rt_ctl_if.sv tb/top/rt_host_if.sv tb/top/rt_trip_if.sv \
+            tb/top/rt_top_env_pkg.sv tb/top/rt_pin_probe.sv tb/top/tb_top.sv
+TOP_ARGS := +verilator+error+limit+50
+
+# Build name, parameters.
+TOP_B_d16_w8   := -GDEPTH=16 -GDATA_W=8 -GADDR_W=1 -GTS_W=8 -GTCNT_W=4
+TOP_B_d16_w16  := -GDEPTH=16 -GDATA_W=16 -GADDR_W=3 -GTS_W=10 -GTCNT_W=6
+TOP_B_d16_w32  := -GDEPTH=16 -GDATA_W=32 -GADDR_W=8 -GTS_W=12 -GTCNT_W=5
+TOP_B_d64_w8   := -GDEPTH=64 -GDATA_W=8 -GADDR_W=6 -GTS_W=9 -GTCNT_W=7
+TOP_B_d64_w16  :=
+TOP_B_d64_w32  := -GDEPTH=64 -GDATA_W=32 -GADDR_W=16 -GTS_W=20 -GTCNT_W=10
+TOP_B_d128_w8  := -GDEPTH=128 -GDATA_W=8 -GADDR_W=2 -GTS_W=14 -GTCNT_W=8
+TOP_B_d128_w16 := -GDEPTH=128 -GDATA_W=16 -GADDR_W=12 -GTS_W=16 -GTCNT_W=9
+TOP_B_d128_w32 := -GDEPTH=128 -GDATA_W=32 -GADDR_W=16 -GTS_W=24 -GTCNT_W=12
+
+# top_test NAME BUILD TEST SEED [extra plusargs]
+define top_test
+TESTS += $(1)
+$(1)_TOP    := tb_top
+$(1)_SRCS   := $(TOP_SRCS)
+$(1)_PARAMS := $(TOP_B_$(2))
+$(1)_BUILD  := top_$(2)
+$(1)_ARGS   := +test=$(3) $(TOP_ARGS) $(5)
+$(1)_SEED   := $(4)
+$(1)_TRACE  := $(if $(filter d64_w16,$(2)),1)
+endef
+
+# Directed cases on the default build.
+$(eval $(call top_test,top_nominal,d64_w16,nominal,101))
+$(eval $(call top_test,top_viol_each,d64_w16,viol_each,102))
+$(eval $(call top_test,top_trig_sources,d64_w16,trig_sources,103))
+$(eval $(call top_test,top_pretrig,d64_w16,pretrig,104))
+$(eval $(call top_test,top_timeout,d64_w16,timeout,105))
+$(eval $(call top_test,top_trip_pulse,d64_w16,trip_pulse,106))
+$(eval $(call top_test,top_reset_capture,d64_w16,reset_capture,107))
+$(eval $(call top_test,top_wb_err,d64_w16,wb_err,108))
+$(eval $(call top_test,top_stop_pre,d64_w16,stop_pre,109))
+$(eval $(call top_test,top_rearm,d64_w16,rearm,110))
+$(eval $(call top_test,top_limits,d64_w16,limits,111))
+# TS_WRAP needs a short timestamp: the TS_W 8 build.
+$(eval $(call top_test,top_ts_wrap,d16_w8,ts_wrap,112))
+# Every directed case again at the narrowest and the widest parameters.
+$(eval $(call top_test,top_directed_d16_w8,d16_w8,directed,113))
+$(eval $(call top_test,top_directed_d128_w32,d128_w32,directed,114))
+
+# sigrok second opinion on the traced default build.
+$(eval $(call top_test,top_sigrok,d64_w16,sigrok,115))
+top_sigrok_POST := bash $(CURDIR)/tb/top/sigrok_cmp.sh bus.vcd rec_writes.txt 16
+
+# Random rounds on fixed seeds.
+$(eval $(call top_test,top_random_d64_w16,d64_w16,random,201,+rounds=200))
+$(eval $(call top_test,top_random_d16_w8,d16_w8,random,202,+rounds=200))
+$(eval $(call top_test,top_random_d16_w16,d16_w16,random,203,+rounds=150))
+$(eval $(call top_test,top_random_d16_w32,d16_w32,random,204,+rounds=150))
+$(eval $(call top_test,top_random_d64_w8,d64_w8,random,205,+rounds=150))
+$(eval $(call top_test,top_random_d64_w32,d64_w32,random,206,+rounds=150))
+$(eval $(call top_test,top_random_d128_w8,d128_w8,random,207,+rounds=100))
+$(eval $(call top_test,top_random_d128_w16,d128_w16,random,208,+rounds=100))
+$(eval $(call top_test,top_random_d128_w32,d128_w32,random,209,+rounds=100))
+
+# Target measurements at every DEPTH x DATA_W.
+$(foreach b,d16_w8 d16_w16 d16_w32 d64_w8 d64_w16 d64_w32 d128_w8 d128_w16 d128_w32,\
+  $(eval $(call top_test,top_target_$(b),$(b),target,300)))
