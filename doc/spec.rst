@@ -234,9 +234,9 @@ is already inactive and waiting for it alone would open a spurious cycle on
 the strobe that is still active.
 
 After reset the decoder is in IDLE. A cycle in progress when reset is released
-is decoded from the first sample after reset, as if it opened there. Its
-address setup is then at most 1: the chip-select register's reset value counts
-as one inactive sample, and the address register is not reset.
+is decoded from the first sample after reset, as if it opened there, with
+address setup 0: the decoder input of the last reset clock is the pin
+registers' reset value, not a pin sample, and starts no address-setup run.
 
 Bounds:
 
@@ -276,7 +276,8 @@ T_as is kept by a run counter that runs in every state: ``as_run`` is 0 on a
 sample with chip select active; on a sample with chip select inactive it is
 ``as_run + 1`` if the previous sample also had chip select inactive and the
 same address, else 1. At an open in sample t, T_as = ``as_run(t-1)`` if the
-address at t equals the address at t-1, else 0. ``as_run`` resets to 0.
+address at t equals the address at t-1, else 0. ``as_run`` resets to 0 and
+stays 0 on the input of the last reset clock.
 
 Captured per cycle:
 

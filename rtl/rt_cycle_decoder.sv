@@ -89,6 +89,9 @@ module rt_cycle_decoder
   dec_state_e state_nxt;
   tcnt_t as_run_r;
   tcnt_t as_run_nxt;
+  // The decoder input of the last reset clock is the pin registers' reset
+  // value, not a pin sample: it must not start an address-setup run.
+  logic reset_smp_r;
   logic [ADDR_W-1:0] addr_prev_r;
 
   // Cycle in progress.
@@ -146,7 +149,7 @@ module rt_cycle_decoder
   end
 
   always_comb begin
-    if (i_cs) begin
+    if (i_cs || reset_smp_r) begin
       as_run_nxt = '0;
     end else if (addr_same) begin
       as_run_nxt = tcnt_inc(as_run_r);
@@ -303,11 +306,13 @@ module rt_cycle_decoder
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
       as_run_r     <= '0;
+      reset_smp_r  <= 1'b1;
       cyc_r        <= '0;
       desc_valid_r <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       as_run_r     <= as_run_nxt;
+      reset_smp_r  <= 1'b0;
       cyc_r        <= cyc_nxt;
       desc_valid_r <= desc_valid_nxt;
     end
