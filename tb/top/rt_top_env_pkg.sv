@@ -1040,14 +1040,13 @@ package rt_top_env_pkg;
       stop();
       settle();
       readout("reset_in_cycle", got);
-      // decoded from the first sample after reset: address setup 1 (the
-      // reset clock's sample has chip select inactive and the same address),
-      // strobe from IDLE so T_cs = 0, the strobe clocks since reset
+      // decoded from the first sample after reset: address setup 0, strobe
+      // from IDLE so T_cs = 0, the strobe clocks since reset
       if (got.size() == 1) begin
         chk(got[0].kind == K_READ && got[0].addr == (3 & AMASK) && got[0].data == (uid(4) & DMASK),
             $sformatf("reset_in_cycle: %s", rec_str(got[0])));
-        chk(got[0].viol == 9'h002, $sformatf(
-            "reset_in_cycle: violation %03h, expected 002", got[0].viol));
+        chk(got[0].viol == 9'h003, $sformatf(
+            "reset_in_cycle: violation %03h, expected 003", got[0].viol));
       end else fail($sformatf("reset_in_cycle: %0d records, expected 1", got.size()));
 
       $display("CASE reset_addr_change: a strobe across reset, new address at the first sample");

@@ -422,6 +422,7 @@ package rt_top_pkg;
     int unsigned cov_arm_flush;
     int unsigned cov_arm_wrap;
     bit arm_prev;  // the previous clock was an ARM clock
+    bit rst_sample;  // the sample of this clock was taken in reset
 
     function new();
       valid = 1'b0;
@@ -485,6 +486,7 @@ package rt_top_pkg;
       tr_q2 = 1'b0;
       dstate = D_IDLE;
       as_run = 0;
+      rst_sample = 1'b1;
       p_cs = 1'b0;
       desc_valid = 1'b0;
       ck_valid = 1'b0;
@@ -734,11 +736,10 @@ package rt_top_pkg;
           dstate = D_RESYNC;
         end
       end
-      // as_run runs in every state. The sample of the reset clock has chip
-      // select at its reset value (inactive) and the unreset address, so it
-      // counts as one inactive sample: a cycle in progress at reset release
-      // opens at the first sample after reset with address setup 0 or 1.
-      if (s_cs) as_run = 0;
+      // as_run runs in every state; a cycle in progress at reset release
+      // opens at the first sample after reset with address setup 0.
+      if (rst_sample) as_run = 0;
+      else if (s_cs) as_run = 0;
       else if (!p_cs && p_addr == s_addr) as_run = sat(as_run + 1, TMAX);
       else as_run = 1;
     endfunction
@@ -1051,11 +1052,12 @@ package rt_top_pkg;
       end
 
       // Front end registers the pins of the next edge.
-      p_cs   = s_cs;
+      rst_sample = 1'b0;
+      p_cs = s_cs;
       p_addr = s_addr;
-      s_cs   = !in.cs_n;
-      s_rd   = !in.rd_n;
-      s_wr   = ~in.wr_n & LMASK;
+      s_cs = !in.cs_n;
+      s_rd = !in.rd_n;
+      s_wr = ~in.wr_n & LMASK;
       s_wait = in.rdy_n;
       s_addr = in.addr & AMASK;
       s_data = in.data & DMASK;
