@@ -673,6 +673,11 @@ Verification
 - Second opinion: the pins dumped to VCD and decoded by sigrok-cli's parallel
   decoder, clocked on the write strobe's rising edge, against the recorded
   write data.
+- Formal (SymbiYosys, ``formal/``): buffer pointers never overrun; the
+  pre-trigger count is exact; one ACK or ERR per request and none outside a bus
+  cycle; the decoder idle in the clock after an idle sample; each checker flag
+  if and only if its rule holds. The wrappers observe the units' ports only;
+  each property is also a concurrent assertion in its module.
 - Targets, measured at DEPTH 16, 64 and 128 and DATA_W 8, 16 and 32: no record
   lost with back-to-back nominal cycles; the trigger record preceded by exactly
   the programmed pre-trigger count whenever that many cycles came before it;
@@ -683,5 +688,6 @@ Known issues
 
 - Release 2 features are not built: the two-stage sequence trigger and the
   post-trigger stop count.
-- The coverage, formal and mutant targets and ``make pnr`` are not yet part of
-  the build; the formal properties above are not yet proved.
+- The coverage and mutant targets are not built, and the synthesized netlist
+  has not been simulated; README.md, Known issues, keeps the full list.
+- The capture-control proof runs at DEPTH 16 and 32 only.
