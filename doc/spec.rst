@@ -255,22 +255,22 @@ Phase counts
 Every count saturates at 2^TCNT_W - 1; the wait counts saturate at
 2^WCNT_W - 1. Saturated counts never wrap.
 
-=========== ==================================================================== =========
-count       clocks counted                                                       nominal
-=========== ==================================================================== =========
-T_as        samples immediately before the open with chip select inactive and   1
-            the address equal to its value at the open sample; 0 for the second
-            cycle under a held chip select
-T_cs        CS_SETUP samples of the cycle (cs, no strobe, after the open); for   1
-            the second cycle under a held chip select, the T_hold of the cycle
-            it follows
-T_st        strobe samples of the cycle, wait states included                   3
-T_wait      strobe samples with ``wait`` (rdy_n high)                           0
-wait_run    the longest run of consecutive wait strobe samples                  0
-T_hold      HOLD samples (no strobe, chip select still active)                  1 write,
-                                                                                 0 read
-lane_cnt[i] strobe samples with write lane i active                             3 / 0
-=========== ==================================================================== =========
+=========== ============================================================ ==============
+count       clocks counted                                               nominal
+=========== ============================================================ ==============
+T_as        samples immediately before the open with chip select         1
+            inactive and the address equal to its value at the open
+            sample; 0 for the second cycle under a held chip select
+T_cs        CS_SETUP samples of the cycle (cs, no strobe, after the      1
+            open); for the second cycle under a held chip select, the
+            T_hold of the cycle it follows
+T_st        strobe samples of the cycle, wait states included            3
+T_wait      strobe samples with ``wait`` (rdy_n high)                    0
+wait_run    the longest run of consecutive wait strobe samples           0
+T_hold      HOLD samples (no strobe, chip select still active)           1 write, 0
+                                                                         read
+lane_cnt[i] strobe samples with write lane i active                      3 / 0
+=========== ============================================================ ==============
 
 T_as is kept by a run counter that runs in every state: ``as_run`` is 0 on a
 sample with chip select active; on a sample with chip select inactive it is
@@ -334,18 +334,18 @@ T_cs = 0 and so SHORT_CS at a nonzero L_cs.
 Records
 =======
 
-===== ====================== ===========================================================
-bits  field                  note
-===== ====================== ===========================================================
-3     kind                   READ 0, WRITE 1, TRIP 2, FORCE 3, TS_WRAP 4, CS_ONLY 5;
-                             6 and 7 reserved
-1     mark                   set on the trigger record only
-LANES byte enables           zero for TRIP, FORCE, TS_WRAP and CS_ONLY
-ADDR_W address               bus address bits ADDR_W+1:2; zero for event records
-DATA_W data                  zero for event and marker records
-9     violation              zero for event and marker records
-TS_W  delta                  clocks since the previous record's stamping clock
-===== ====================== ===========================================================
+====== ====================== ===========================================================
+bits   field                  note
+====== ====================== ===========================================================
+3      kind                   READ 0, WRITE 1, TRIP 2, FORCE 3, TS_WRAP 4, CS_ONLY 5;
+                              6 and 7 reserved
+1      mark                   set on the trigger record only
+LANES  byte enables           zero for TRIP, FORCE, TS_WRAP and CS_ONLY
+ADDR_W address                bus address bits ADDR_W+1:2; zero for event records
+DATA_W data                   zero for event and marker records
+9      violation              zero for event and marker records
+TS_W   delta                  clocks since the previous record's stamping clock
+====== ====================== ===========================================================
 
 Buffer word (REC_W bits), most significant first:
 ``{kind, mark, be[LANES-1:0], addr[ADDR_W-1:0], data[DATA_W-1:0], viol[8:0], delta[TS_W-1:0]}``.
@@ -607,7 +607,7 @@ offset name               access reset                 fields
 0x060  STAT_CYCLES        RO     0                     cycle records since ARM, saturating
 0x064  STAT_VIOL_CYCLES   RO     0                     of those, with a nonzero code, saturating
 0x068  STAT_VIOL_OR       RO     0                     [8:0] OR of their codes
-0x800  WINDOW             RO     --                    record i, word w at 0x800 + 16 i + 4 w
+0x800  WINDOW             RO     none                  record i, word w at 0x800 + 16 i + 4 w
 ====== ================== ====== ===================== ==================================================
 
 CTRL, TRIG_*, PRE_DEPTH and LIMIT_* writes act at the end of the ACK clock.
