@@ -202,7 +202,7 @@ module tb_regs
     logic [11:0] addr;
     string name;
     access_e access;
-    logic guarded;  // write refused while capturing
+    logic guarded;  // write refused while capturing or in the ARM pulse clock
     logic [31:0] field;  // implemented bits
     logic [31:0] reset_value;
   } reg_desc_t;
@@ -307,6 +307,7 @@ module tb_regs
   int unsigned cov_irq;
   int unsigned cov_set_wins;
   int unsigned cov_window_ack;
+  int unsigned cov_arm_lock;
 
   function automatic logic [31:0] model_reg(logic [11:0] addr);
     int idx;
@@ -339,7 +340,9 @@ module tb_regs
     idx = find_reg(addr);
     if (idx < 0) return 1'b1;
     if (we && reg_map[idx].access == ACC_RO) return 1'b1;
-    if (we && reg_map[idx].guarded && capturing) return 1'b1;
+    // A guarded write decided in the ARM pulse clock would commit in the first
+    // capturing clock; m_arm is that pulse as the model predicts it.
+    if (we && reg_map[idx].guarded && (capturing || m_arm)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -496,8 +499,13 @@ module tb_regs
       m_req_dat = wb.dat_w;
       m_resp_err = model_err(wb.we, m_req_addr);
       m_resp_ack = !m_resp_err;
+      idx = find_reg(m_req_addr);
+      // Counted only with capturing low, where the ARM pulse alone refuses it.
+      if (idx >= 0 && wb.we && m_arm && !capturing) begin
+        if (reg_map[idx].guarded) cov_arm_lock++;
+      end
       m_resp_rdata = '0;
-      m_resp_cmp = '1;
+      m_resp_cmp   = '1;
       if (m_resp_ack && !wb.we) begin
         model_read(m_req_addr, m_resp_rdata, m_resp_cmp);
         if (is_window(m_req_addr)) cov_window_ack++;
@@ -1251,6 +1259,133 @@ module tb_regs
                 '1, 1'b0);
   endtask
 
+  // ---------------------------------------------------------------- directed: ARM pulse lock
+  // A guarded write decided in the ARM pulse clock (the clock after the ACK
+  // clock of a CTRL write whose first command bit is ARM) would commit in the
+  // first capturing clock, so it is refused with capturing still low. With STB
+  // held the next request is decided in exactly that clock; without, it is
+  // decided one clock later and accepted. STOP and FORCE_TRIGGER do not lock.
+  logic [31:0] lock_expected[$];
+
+  // The command that a CTRL write starts, from the CTRL row of the register table.
+  function automatic int ctrl_command(logic [31:0] value, logic [3:0] sel);
+    if (!sel[0]) return -1;
+    if (value[CTRL_ARM]) return CTRL_ARM;
+    if (value[CTRL_STOP]) return CTRL_STOP;
+    if (value[CTRL_FORCE]) return CTRL_FORCE;
+    return -1;
+  endfunction
+
+  task automatic arm_lock_case(string what, logic [31:0] ctrl_value, logic [3:0] ctrl_sel,
+                               logic back_to_back, int reg_idx);
+    logic [31:0] rdata;
+    logic resp_err;
+    logic err_expected;
+    logic [31:0] new_value;
+    longint unsigned ack_clock;
+    int command;
+    string timing;
+    string label;
+    timing = back_to_back ? "held STB" : "one clock later";
+    label = $sformatf("%s, %s, %s", what, reg_map[reg_idx].name, timing);
+    command = ctrl_command(ctrl_value, ctrl_sel);
+    err_expected = back_to_back && command == CTRL_ARM;
+    new_value = ~lock_expected[reg_idx] & reg_map[reg_idx].field;
+    pulse_log.delete();
+    bus_xfer(1'b1, REG_CTRL, ctrl_value, ctrl_sel, back_to_back, rdata, resp_err);
+    ack_clock = wb.last_resp_clk;
+    check_value({label, ": CTRL write ERR"}, 32'(resp_err), 0);
+    bus_xfer(1'b1, reg_map[reg_idx].addr, new_value, 4'hF, 1'b0, rdata, resp_err);
+    // The write is decided in the pulse clock (ACK clock + 1) or the one after.
+    check_value({label, ": request clock after the CTRL ACK clock"},
+                32'(wb.last_req_clk - ack_clock), back_to_back ? 1 : 2);
+    check_value({label, ": guarded write ERR"}, 32'(resp_err), 32'(err_expected));
+    // The command pulse, if any, is in the clock after the CTRL ACK clock.
+    checks++;
+    if (command < 0) begin
+      if (pulse_log.size() != 0)
+        fail($sformatf("%s: %0d pulse(s), expected none", label, pulse_log.size()));
+    end else if (pulse_log.size() != 1 || pulse_log[0].which != command ||
+                 pulse_log[0].clock != ack_clock + 1) begin
+      fail($sformatf(
+           "%s: %0d pulse(s), first %0d at clock %0d; expected %0d at %0d",
+           label,
+           pulse_log.size(),
+           pulse_log.size() ? pulse_log[0].which : -1,
+           pulse_log.size() ? pulse_log[0].clock : 0,
+           command,
+           ack_clock + 1
+           ));
+    end
+    if (!err_expected) lock_expected[reg_idx] = new_value;
+    read_expect({label, ": value"}, reg_map[reg_idx].addr, lock_expected[reg_idx], '1, 1'b0);
+  endtask
+
+  typedef struct {
+    string name;
+    logic [31:0] value;
+    logic [3:0] sel;
+  } ctrl_write_t;
+
+  task automatic test_arm_lock();
+    ctrl_write_t ctrl_writes[$];
+    logic [31:0] rdata;
+    logic [31:0] value;
+    logic resp_err;
+    int reg_idx;
+    lock_expected.delete();
+    foreach (reg_map[idx]) lock_expected.push_back(reg_map[idx].reset_value);
+    ctrl_writes.push_back('{"ARM", 32'(1 << CTRL_ARM), 4'hF});
+    ctrl_writes.push_back('{"ARM with STOP and FORCE", 32'h7, 4'hF});
+    value = ($urandom() & ~32'h7) | 32'(1 << CTRL_ARM);
+    ctrl_writes.push_back('{"ARM with upper bits", value, 4'hF});
+    ctrl_writes.push_back('{"ARM without SEL byte 0", 32'(1 << CTRL_ARM), 4'hE});
+    ctrl_writes.push_back('{"STOP", 32'(1 << CTRL_STOP), 4'hF});
+    ctrl_writes.push_back('{"STOP with FORCE", 32'(1 << CTRL_STOP | 1 << CTRL_FORCE), 4'hF});
+    ctrl_writes.push_back('{"FORCE_TRIGGER", 32'(1 << CTRL_FORCE), 4'hF});
+    ctrl_writes.push_back('{"no command", 32'h0, 4'hF});
+    // Capturing stays low throughout: only the ARM pulse can refuse a write.
+    set_idle_inputs();
+    clocks(1);
+    foreach (ctrl_writes[pick]) begin
+      foreach (reg_map[idx]) begin
+        if (reg_map[idx].guarded) begin
+          arm_lock_case(ctrl_writes[pick].name, ctrl_writes[pick].value, ctrl_writes[pick].sel,
+                        1'b1, idx);
+          arm_lock_case(ctrl_writes[pick].name, ctrl_writes[pick].value, ctrl_writes[pick].sel,
+                        1'b0, idx);
+        end
+      end
+    end
+    // In the ARM pulse clock reads and unguarded writes are answered as usual,
+    // and the lock lasts that one clock only.
+    reg_idx = find_reg(REG_LIMIT_ST);
+    bus_xfer(1'b1, REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, 1'b1, rdata, resp_err);
+    bus_xfer(1'b0, REG_LIMIT_ST, '0, 4'hF, 1'b1, rdata, resp_err);
+    check_value("read in the ARM pulse clock: ERR", 32'(resp_err), 0);
+    check_value("read in the ARM pulse clock: data", rdata, lock_expected[reg_idx]);
+    value = ~lock_expected[reg_idx] & reg_map[reg_idx].field;
+    bus_xfer(1'b1, REG_LIMIT_ST, value, 4'hF, 1'b0, rdata, resp_err);
+    check_value("write two clocks after the ARM pulse clock: ERR", 32'(resp_err), 0);
+    lock_expected[reg_idx] = value;
+    read_expect("write two clocks after the ARM pulse clock", REG_LIMIT_ST, value, '1, 1'b0);
+    bus_xfer(1'b1, REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, 1'b1, rdata, resp_err);
+    bus_xfer(1'b1, REG_IRQ_ENABLE, IRQ_FIELD, 4'hF, 1'b0, rdata, resp_err);
+    check_value("IRQ_ENABLE write in the ARM pulse clock: ERR", 32'(resp_err), 0);
+    read_expect("IRQ_ENABLE write in the ARM pulse clock", REG_IRQ_ENABLE, IRQ_FIELD, '1, 1'b0);
+    write_expect("IRQ_ENABLE off", REG_IRQ_ENABLE, '0, 4'hF, 1'b0);
+    // A refused write in the pulse clock followed, STB still held, by the same
+    // write: the second is decided two clocks after the pulse and acts.
+    value = ~lock_expected[reg_idx] & reg_map[reg_idx].field;
+    bus_xfer(1'b1, REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, 1'b1, rdata, resp_err);
+    bus_xfer(1'b1, REG_LIMIT_ST, value, 4'hF, 1'b1, rdata, resp_err);
+    check_value("repeated write: first ERR", 32'(resp_err), 1);
+    bus_xfer(1'b1, REG_LIMIT_ST, value, 4'hF, 1'b0, rdata, resp_err);
+    check_value("repeated write: second ERR", 32'(resp_err), 0);
+    lock_expected[reg_idx] = value;
+    read_expect("repeated write", REG_LIMIT_ST, value, '1, 1'b0);
+  endtask
+
   // ---------------------------------------------------------------- random traffic
   logic side_random;
   logic capture_next;
@@ -1295,6 +1430,12 @@ module tb_regs
     return 12'($urandom_range(0, 12'hFFC >> 2) << 2);
   endfunction
 
+  function automatic logic [11:0] guarded_addr();
+    logic [11:0] picks[$];
+    foreach (reg_map[idx]) if (reg_map[idx].guarded) picks.push_back(reg_map[idx].addr);
+    return picks[$urandom_range(0, picks.size()-1)];
+  endfunction
+
   task automatic test_random(int unsigned ops);
     logic [11:0] addr;
     logic write;
@@ -1337,6 +1478,14 @@ module tb_regs
             side_random = 1'b1;
           end
         end
+        4: begin
+          // A CTRL write with STB held, so that the next request, often to a
+          // guarded register, is decided in the pulse clock of its command.
+          data = ($urandom_range(0, 1) != 0) ? 32'(1 << $urandom_range(0, 2)) : $urandom();
+          bus_xfer(1'b1, REG_CTRL, data, sel, 1'b1, data, resp_err);
+          addr = ($urandom_range(0, 1) != 0) ? guarded_addr() : random_addr();
+          bus_xfer($urandom_range(0, 3) != 0, addr, $urandom(), 4'hF, 1'b0, data, resp_err);
+        end
         default: bus_xfer(write, addr, data, sel, 1'b0, data, resp_err);
       endcase
     end
@@ -1345,9 +1494,10 @@ module tb_regs
     $display(
         "random: ACK %0d ERR %0d abandoned %0d pulses %0d irq clocks %0d set-wins %0d window %0d",
         cov_ack, cov_err, cov_abandon, cov_pulses, cov_irq, cov_set_wins, cov_window_ack);
+    $display("random: guarded writes in the ARM pulse clock with capturing low %0d", cov_arm_lock);
     checks++;
     if (cov_ack == 0 || cov_err == 0 || cov_abandon == 0 || cov_pulses == 0 || cov_irq == 0 ||
-        cov_window_ack == 0) begin
+        cov_window_ack == 0 || cov_arm_lock == 0) begin
       fail("random: a response kind was never reached; the stimulus is too weak");
     end
   endtask
@@ -1369,6 +1519,7 @@ module tb_regs
     cov_irq = 0;
     cov_set_wins = 0;
     cov_window_ack = 0;
+    cov_arm_lock = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_access";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
@@ -1395,6 +1546,7 @@ module tb_regs
       "config": test_config();
       "abort_b2b": test_abort_b2b();
       "guard_timing": test_guard_timing();
+      "arm_lock": test_arm_lock();
       "random": test_random(ops);
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
