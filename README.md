@@ -52,28 +52,81 @@ format, capture control, register map and latencies.
 
 ## Build and test
 
-Tools: Verilator 5, slang, Verible, Yosys with read_slang, sigrok-cli; `.ci/run` installs sigrok-cli
-from Debian when it is missing and fails if any other tool is absent.
+Tools: Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys, sigrok-cli. `.ci/run` installs
+sigrok-cli (Debian's package, with libsigrokdecode's protocol decoders) when it is missing and fails if
+any other tool is absent.
 
 ```
-make lint test elab     # the CI command
-make run-NAME           # one test, logs in build/test/run/NAME/
-make pnr                # layout with the OpenROAD flow (outside CI)
+make lint elab formal test   # the CI command (.ci/run)
+make run-NAME                # one test; logs in build/test/run/NAME/
+make pnr                     # layout with the OpenROAD flow, outside CI
 ```
 
-- `lint`: Verilator `-Wall --lint-only` and slang at the default, narrowest and widest parameter
-  sets, and Verible's format check over `rtl/` and `tb/`.
-- `test`: every unit and top-level test, with assertions on, from random initial state, on fixed
-  seeds; it ends with the line `N passed, N failed` and fails on any unexpected failure.
-- `elab`: Yosys reads the whole design at the three parameter sets and fails on a latch, a
-  combinational loop, or an undriven or multiply driven net.
+- `lint`: Verilator `-Wall --lint-only` and slang `-Wextra` on the RTL at the default, narrowest and
+  widest parameter sets, and Verible's format check over `rtl/`, `tb/` and `formal/`.
+  `rtl/lint_waivers.vlt` holds the Verilator waivers; there are none.
+- `elab`: Yosys (read_slang) reads the whole design at the three parameter sets; `flow/elab.tcl`
+  fails on a latch, a combinational loop, or an undriven or multiply driven net.
+- `formal`: SymbiYosys proofs (abc pdr or k-induction, each a full proof) of: buffer pointers never
+  overrun, the pre-trigger count is exact, one ACK or ERR per request and none outside a bus cycle,
+  the decoder idle in the clock after an idle sample, each checker flag if and only if its rule
+  holds. Each property is also a concurrent assertion in its module, run in every simulation.
+- `test`: every unit and top-level test, with assertions on, from random initial state
+  (`--x-initial unique`, `+verilator+rand+reset+2`), on fixed seeds; it ends with the line
+  `test: N passed, N failed` and fails on any unexpected failure.
+
+Tests register themselves in a `test.mk` beside their bench (see the comment in the Makefile). The
+top-level bench drives the pins with a host model ported from the KS8695PX host-bus BFM (state machine
+`ibcsm`; its four timing knobs per cycle), a ready model, an `i_trip` driver and the Wishbone master
+in `tb/common`; a reference model written from the specification predicts every record, the status,
+the statistics, `o_irq` and `o_trig`, and a scoreboard reads the whole buffer through the window. As a
+second opinion, `top_sigrok` dumps the bus pins to VCD and decodes them with sigrok-cli's parallel
+decoder, clocked on the rising edge of the lane-0 write strobe, against the write data read back
+from the buffer.
 
 ## Status
 
-Work in progress; this section lists what runs.
+Release 1 features are built and run at the top level: the pin front end and cycle decoder, the
+timing checker with its nine violation flags, the trigger (address, data, kind, violation and trip
+sources, Nth event up to 255, FORCE), the stamper with the timestamp-wrap marker, the record FIFO,
+capture control with the exact pre-trigger count, the flop buffer, and the Wishbone slave with the
+register file, buffer window, statistics and interrupt.
+
+What was run, and what it gave:
+
+- `make lint`: clean at the three parameter sets, with no waiver.
+- `make elab`: no latch, loop, undriven or multiply driven net at the three parameter sets.
+- `make formal`: 15 tasks, all PASS (11 full proofs by abc pdr or k-induction, 4 cover runs). The
+  capture-control proof runs at DEPTH 16 and 32; DEPTH 64 did not finish in 5 minutes and is not in
+  the target.
+- `make test`: 106 tests (unit benches for every unit, the top-level bench on nine builds),
+  all pass. The three targets of the requirements, printed as `TARGET` lines by the `top_target_*`
+  tests at DEPTH 16, 64 and 128 and DATA_W 8, 16 and 32 (nine builds):
+  - no record lost with back-to-back nominal cycles: `lost=0` on all nine builds;
+  - the trigger record preceded by exactly the programmed number of pre-trigger records: exact for
+    PRE_DEPTH 0, DEPTH/2 and DEPTH-1 on all nine builds;
+  - every phase one clock under its limit flagged and none at the limit: 4 of 4 flagged under and 0
+    of 4 flagged at the limit, for address setup, chip-select setup, strobe, hold and the ready
+    timeout, on all nine builds.
+- `top_sigrok` (in `make test`): sigrok-cli's parallel decoder agrees with the recorded write data,
+  24 words.
+- `make pnr` (default parameters; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V corners; 20 ns clock;
+  4 ns input and output delays on every port), on the RTL of this release: all 9,988 nets routed,
+  no router DRC or antenna violation, worst setup slack +6.42 ns and worst hold slack +0.24 ns over
+  both corners; 9,190 cells after synthesis, 16,285 standard cells placed (0.187 mm2 of cells in a
+  0.467 mm2 core at 40 % utilization). It takes about 40 minutes on 6 cores.
 
 ## Known issues
 
 - Release 2 features are not built: the two-stage sequence trigger and the post-trigger stop count.
-- The coverage, formal and mutants targets are not written yet; `make pnr` has not been run to
-  completion.
+- The coverage and mutants targets are not written yet, and the release checks of the synthesized
+  netlist (one top-level test on it, and leaving reset with every control output known when started
+  from X in Icarus) have not been run.
+- `make pnr` has been run at the default parameter set only (DEPTH 64, DATA_W 16); the widest set
+  (DEPTH 128, DATA_W 32) has not been taken through layout.
+- The statistics counters' saturation at 2^32 - 1 is not reached by any test (it needs 2^32 cycles).
+- A limit written in the very clock a cycle closes is not tested: the timeout uses the limit of the
+  close clock and the flags the limit of the clock after. Limit writes are refused while capturing,
+  so this cannot reach a record or the statistics.
+- The sigrok cross-check runs on the default build only, and on clean write cycles (its clock is the
+  lane-0 write strobe).
