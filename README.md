@@ -111,7 +111,7 @@ What was run, and what it gave:
 - `top_sigrok` (in `make test`): sigrok-cli's parallel decoder agrees with the recorded write data,
   24 words.
 - `make pnr` (default parameters; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V corners; 20 ns clock;
-  4 ns input and output delays on every port), on the RTL of this release: all 9,988 nets routed,
+  4 ns input and output delays on every port), on the RTL as committed here: all 9,988 nets routed,
   no router DRC or antenna violation, worst setup slack +6.42 ns and worst hold slack +0.24 ns over
   both corners; 9,190 cells after synthesis, 16,285 standard cells placed (0.187 mm2 of cells on a
   0.467 mm2 die, 40 % utilization). It took about 40 minutes on 6 cores.
