@@ -104,6 +104,7 @@ endef
 $(foreach t,$(TESTS),$(eval $(call test_rules,$(t))))
 
 RESULTS := $(foreach t,$(TESTS),$(BUILD)/test/run/$(t)/result)
+XFAIL_TESTS := $(foreach t,$(TESTS),$(if $($(t)_XFAIL),$(t)))
 
 tools-test:
 	$(call need_tool,$(VERILATOR),test)
@@ -117,10 +118,8 @@ test: tools-test
 	@pass=0; fail=0; xfail=0; \
 	for t in $(TESTS); do \
 	  r=$$(cat $(BUILD)/test/run/$$t/result 2>/dev/null || echo FAIL); \
-	  x=$$(printf '%s\n' $(foreach t,$(TESTS),$(if $($(t)_XFAIL),$(t))) | grep -x "$$t" || true); \
 	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); \
-	  elif [ -n "$$x" ]; then xfail=$$((xfail+1)); \
-	  else fail=$$((fail+1)); fi; \
+	  else case " $(XFAIL_TESTS) " in *" $$t "*) xfail=$$((xfail+1));; *) fail=$$((fail+1));; esac; fi; \
 	done; \
 	echo "test: $$xfail known failure(s), listed in README.md"; \
 	echo "test: $$pass passed, $$fail failed"; \
@@ -140,7 +139,8 @@ include formal/formal.mk
 
 # ---------------------------------------------------------------- pnr
 # Layout with the stock OpenROAD flow, outside the per-landing CI. The work
-# folder is outside the repository; flow/pnr_check.tcl reads the results.
+# folder is outside the repository; the recipe then reads the flow's metrics
+# and fails on an unrouted net, a DRC or antenna violation or negative slack.
 PNR_DIR ?= /tmp/ribbon_trace_pnr
 .PHONY: pnr
 pnr:
