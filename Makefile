@@ -1,5 +1,6 @@
-# ribbon-trace build: lint, test and elab. Tests register themselves in
-# tb/**/test.mk fragments (see README.md, Tests).
+# ribbon-trace build: lint, elab, formal, test, coverage, mutants, and the
+# release checks. Tests register themselves in tb/**/test.mk fragments (see
+# README.md, Tests).
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 .DEFAULT_GOAL := all
@@ -14,11 +15,14 @@ SLANG     ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS      ?= $(shell nproc)
 
-# Parameter sets for lint and elab: default, narrowest, widest.
-PARAMSETS := default min max
-default_G :=
-min_G     := DATA_W=8 ADDR_W=1 DEPTH=16 TS_W=8 TCNT_W=4
-max_G     := DATA_W=32 ADDR_W=16 DEPTH=128 TS_W=24 TCNT_W=12
+# Blocks: each has a top module NAME, a file list rtl/NAME.f and parameter
+# sets NAME_SETS for lint and elab; set S overrides NAME_S_G (name=value).
+BLOCKS := ribbon_trace
+ribbon_trace_SETS  := default min max
+ribbon_trace_min_G := DATA_W=8 ADDR_W=1 DEPTH=16 TS_W=8 TCNT_W=4
+ribbon_trace_max_G := DATA_W=32 ADDR_W=16 DEPTH=128 TS_W=24 TCNT_W=12
+
+ALL_RTL_SRCS := $(sort $(foreach b,$(BLOCKS),$(shell cat rtl/$(b).f)))
 
 .PHONY: all lint test elab tools-lint tools-test tools-elab clean
 
@@ -28,6 +32,9 @@ define need_tool
 	@command -v $(1) >/dev/null || { echo "error: $(1) not found; $(2) cannot run" >&2; exit 1; }
 endef
 
+# -G options of block $(1), set $(2); $(3) is the option spelling.
+block_g = $(foreach x,$($(1)_$(2)_G),$(3)$(x))
+
 # ---------------------------------------------------------------- lint
 tools-lint:
 	$(call need_tool,$(VERILATOR),lint)
@@ -35,15 +42,13 @@ tools-lint:
 	$(call need_tool,$(VERIBLE_FORMAT),lint)
 
 lint: tools-lint
-	@for p in $(PARAMSETS); do \
-	  g=""; case $$p in min) g="$(foreach x,$(min_G),-G$(x))";; max) g="$(foreach x,$(max_G),-G$(x))";; esac; \
-	  echo "lint: verilator -Wall ($$p)"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module ribbon_trace $$g; \
-	  echo "lint: slang ($$p)"; \
-	  $(SLANG) -q --error-limit=0 -Wextra -f $(RTL_F) --top ribbon_trace $$g; \
-	done
+	@$(foreach b,$(BLOCKS),$(foreach p,$($(b)_SETS),\
+	  echo "lint: verilator -Wall ($(b), $(p))"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$(b).f --top-module $(b) $(call block_g,$(b),$(p),-G); \
+	  echo "lint: slang ($(b), $(p))"; \
+	  $(SLANG) -q --error-limit=0 -Wextra -f rtl/$(b).f --top $(b) $(call block_g,$(b),$(p),-G); ))
 	@echo "lint: verible format check"
-	@$(VERIBLE_FORMAT) --verify --inplace $(RTL_SRCS) $(TB_SRCS) $(wildcard formal/*.sv) >/dev/null
+	@$(VERIBLE_FORMAT) --verify --inplace $(ALL_RTL_SRCS) $(TB_SRCS) $(wildcard formal/*.sv) >/dev/null
 	@echo "lint: passed"
 
 # ---------------------------------------------------------------- elab
@@ -52,12 +57,11 @@ tools-elab:
 
 elab: tools-elab
 	@mkdir -p $(BUILD)/elab
-	@for p in $(PARAMSETS); do \
-	  g=""; case $$p in min) g="$(foreach x,$(min_G),-G $(x))";; max) g="$(foreach x,$(max_G),-G $(x))";; esac; \
-	  echo "elab: yosys ($$p)"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$p.log -p "read_slang -DSYNTHESIS -f $(RTL_F) --top ribbon_trace $$g; tcl flow/elab.tcl" \
-	    || { echo "elab: FAILED ($$p), see $(BUILD)/elab/$$p.log" >&2; exit 1; }; \
-	done
+	@$(foreach b,$(BLOCKS),$(foreach p,$($(b)_SETS),\
+	  echo "elab: yosys ($(b), $(p))"; \
+	  ELAB_TOP=$(b) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(b)_$(p).log \
+	    -p "read_slang -DSYNTHESIS -f rtl/$(b).f --top $(b) $(call block_g,$(b),$(p),-G ); tcl flow/elab.tcl" \
+	    || { echo "elab: FAILED ($(b), $(p)), see $(BUILD)/elab/$(b)_$(p).log" >&2; exit 1; }; ))
 	@echo "elab: passed"
 
 # ---------------------------------------------------------------- test
@@ -68,7 +72,8 @@ elab: tools-elab
 # NAME_TRACE (1: build with --trace for a VCD), NAME_POST (a command run after
 # a passing simulation, in the test's run folder; it must exit 0) and
 # NAME_XFAIL (a known failure, with its reason; it runs, is reported and does
-# not fail the target).
+# not fail the target) and NAME_FLIST (the RTL file lists; rtl/ribbon_trace.f
+# unless set).
 TESTS :=
 include $(sort $(shell find tb -name test.mk))
 
@@ -80,14 +85,15 @@ DEFINED_BUILDS :=
 define test_rules
 $(1)_BUILD ?= $(1)
 $(1)_SEED  ?= 1
+$(1)_FLIST ?= $(RTL_F)
 ifeq ($$(filter $$($(1)_BUILD),$$(DEFINED_BUILDS)),)
 DEFINED_BUILDS += $$($(1)_BUILD)
-$(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $(RTL_SRCS)
+$(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(1)_FLIST),$$(shell cat $$(f)))
 	@mkdir -p $$(@D)
 	@echo "build: $$($(1)_BUILD)"
 	@$(VERILATOR) $(VFLAGS) $$(if $$($(1)_TRACE),--trace) --Mdir $$(@D) -o V$$($(1)_TOP) \
 	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) \
-	  -f $(RTL_F) $$($(1)_SRCS) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+	  $$(foreach f,$$($(1)_FLIST),-f $$(f)) $$($(1)_SRCS) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
 endif
 $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	@mkdir -p $$(@D)
@@ -137,27 +143,5 @@ clean:
 # ---------------------------------------------------------------- formal
 include formal/formal.mk
 
-# ---------------------------------------------------------------- pnr
-# Layout with the stock OpenROAD flow, outside the per-landing CI. The work
-# folder is outside the repository; the recipe then reads the flow's metrics
-# and fails on an unrouted net, a DRC or antenna violation or negative slack.
-PNR_DIR ?= /tmp/ribbon_trace_pnr
-.PHONY: pnr
-pnr:
-	$(call need_tool,openroad,pnr)
-	@[ -n "$$FLOW_HOME" ] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
-	@mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-	  WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS)
-	@logs=$(PNR_DIR)/logs/sky130hd/ribbon_trace/base; \
-	get() { sed -n "s/.*\"$$1\": *\([-0-9.e+]*\).*/\1/p" $$logs/$$2 | tail -n 1; }; \
-	nets=$$(get globalroute__route__net 5_1_grt.json); \
-	routed=$$(get detailedroute__route__net 5_2_route.json); \
-	drc=$$(get detailedroute__route__drc_errors 5_2_route.json); \
-	ant=$$(get detailedroute__antenna__violating__nets 5_2_route.json); \
-	setup=$$(get finish__timing__setup__ws 6_report.json); \
-	hold=$$(get finish__timing__hold__ws 6_report.json); \
-	echo "pnr: nets routed $$routed of $$nets, router DRC $$drc, antenna nets $$ant, worst setup slack $$setup ns, worst hold slack $$hold ns (slow and fast corners)"; \
-	[ -n "$$nets" ] && [ "$$routed" = "$$nets" ] \
-	  && [ -n "$$drc" ] && [ -n "$$ant" ] && [ -n "$$setup" ] && [ -n "$$hold" ] && [ "$$drc" = 0 ] && [ "$$ant" = 0 ] \
-	  && awk "BEGIN { exit !($$setup >= 0 && $$hold >= 0) }" || { echo "pnr: FAILED" >&2; exit 1; }
+# ---------------------------------------------------------------- release checks
+include flow/release.mk

@@ -447,25 +447,102 @@ Trigger
 ``rt_trig_match`` is one comparator set, combinational, on a cycle record:
 
 - address: ``(addr & amask) == (aval & amask)``;
-- data: ``(data & dmask) == (dval & dmask)``;
+- data: for every byte lane i, with ``m`` the lane's eight bits of ``dmask``:
+  the lane passes if ``m`` is 0, or if the cycle carried the lane
+  (``be[i]``) and ``(data & m) == (dval & m)`` on it; the data compare is
+  true if every lane passes;
 - kind: ``kind == READ and kind_rd`` or ``kind == WRITE and kind_wr``;
 - violation: ``(viol & vmask) != 0``.
 
 Its outputs are ``cycle_hit`` (address, data and kind all true) and
 ``viol_hit``.
 
-``rt_trigger`` enables the sources from TRIG_CTRL:
+Byte lanes and the data compare. A write carries only the lanes whose strobe
+was active (its byte enables); what the data pins show on the other lanes was
+never written, so a mask bit on such a lane fails the compare rather than
+matching whatever the bus floats. A read carries every lane (its byte enables
+are all ones).
 
-- a cycle record is an event if (SRC_CYCLE and cycle_hit) or (SRC_VIOL and
-  viol_hit);
-- a trip record is an event if SRC_TRIP.
+================================ ================ ==========================================
+mask bits on lane i              lane i carried   lane i in the data compare
+================================ ================ ==========================================
+none                             yes or no        passes
+some                             yes              passes iff the masked bits equal ``dval``
+some                             no               fails: the value was never on the bus
+================================ ================ ==========================================
 
-Events are counted while capturing and before the trigger fires; the counter
-is cleared by ARM. With count N from TRIG_CTRL, the trigger fires once per
-arm, on the Nth event; N = 0 means events never fire (only FORCE_TRIGGER or
-STOP end the pre-trigger phase). When a cycle and a trip event arrive in one
-clock, the cycle is counted first: with N - 2 events counted, the trip fires;
-with N - 1, the cycle does.
+For example at DATA_W 16, a write of lane 0 only (``wr_0_n``) with
+``dmask`` = 0x00FF compares its low byte; with ``dmask`` = 0xFF00 or 0xFFFF it
+never matches, whatever the pins show on the high byte; a read with either
+mask compares the bits as they were sampled.
+
+Stages and sources
+------------------
+
+The trigger has two stages, each a full comparator set with its own source
+enables. Stage B is the release-1 trigger: TRIG_CTRL's sources and kinds and
+TRIG_ADDR_*, TRIG_DATA_*, TRIG_VIOL_MASK. Stage A has the same fields in
+TRIGA_CTRL and TRIGA_*. For each stage:
+
+- a cycle record is an event of the stage if (SRC_CYCLE and cycle_hit) or
+  (SRC_VIOL and viol_hit), with the stage's comparator set;
+- a trip record is an event of the stage if its SRC_TRIP.
+
+Events are taken while capturing and before the trigger fires; ARM clears the
+counter. With count N from TRIG_CTRL, the trigger fires once per arm, on the
+Nth counted event; N = 0 means events never fire (only FORCE_TRIGGER or STOP
+end the pre-trigger phase). When a cycle and a trip record arrive in one
+clock, the cycle is taken first: with N - 2 events counted and both counted,
+the trip fires; with N - 1, the cycle does.
+
+With sequence mode off (SEQ_CTRL.SEQ_EN 0, the reset value) every stage-B
+event is counted and stage A is not looked at: the behaviour is release 1's.
+
+Sequence mode
+-------------
+
+With SEQ_EN set, ``rt_trig_seq`` sits between the two stages' events and the
+counter. A stage-A event *arms* stage B and opens a window of W clocks, W
+from SEQ_CTRL.WINDOW; stage-B events are counted only while the window is
+open. W = 0 means no limit: once armed, stage B stays armed.
+
+::
+
+   trigger-stage clock   t_a    t_a+1   ...    t_a+W   t_a+W+1
+   A event               ──▲──
+   window                  [══════════════════════]
+   B event counted         (1)  yes     ...     yes      no: expired,
+                                                          count cleared
+   STATUS.SEQ_ARMED      ______/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_______
+
+   (1) only a trip record after an A cycle record of the same clock
+
+Rules, records of one clock taken in order (cycle, then trip):
+
+- A record that is a stage-A event arms (or re-arms) stage B and is not
+  counted as a B event, even if it also matches stage B; B needs a later
+  record. A trip B event after an A cycle record in the same clock is later,
+  and counts.
+- A B event in trigger-stage clock t counts if an A event came in clock t_a
+  with t_a < t <= t_a + W (or t = t_a as above), with no expiry in between.
+  A B event exactly W clocks after A counts; one clock later it does not.
+- A new A event while the window is open restarts the window from its own
+  clock; the count is kept.
+- The window expires in clock t_a + W + 1 if no A event came since: the
+  sequencer waits for A again and the count is cleared in that clock, before
+  that clock's records are taken (an A cycle record in it re-arms).
+- The sequencer waits for A, with no window open, whenever the trigger stage
+  takes no events: outside capture, in the ARM clock and after the trigger has
+  fired.
+- The mark goes on the firing B record; ``o_trig`` pulses as below; FORCE
+  fires at any time, as in release 1.
+
+STATUS.SEQ_ARMED reads 1 while the window is open, from the clock after the A
+event to clock t_a + W. The sequencer registers are locked while capturing,
+like the other trigger registers.
+
+FORCE and the mark
+------------------
 
 FORCE_TRIGGER while capturing and before the trigger has fired always fires:
 it writes a FORCE record with the mark. A FORCE in a clock where a cycle or
@@ -473,10 +550,6 @@ trip record fires is dropped, and so is a FORCE after the trigger has fired.
 
 The mark goes on the firing record, and ``o_trig`` pulses for one clock, in
 the clock the marked record leaves the trigger (k+3).
-
-Release 2 adds a second ``rt_trig_match`` and a sequencer between the match
-outputs and the counter; the match module's ports and the trigger's record
-outputs stay as they are.
 
 Capture control
 ===============
@@ -510,8 +583,10 @@ Pointers (PTR_W bits, modulo DEPTH):
 - ``pre_held`` = min(written, PRE_DEPTH) in PRE.
 - At the write of the marked record (in PRE): ``trig_ptr`` = ``wr_ptr``,
   ``start_ptr`` = ``trig_ptr`` - ``pre_held``, trigger index = ``pre_held``,
-  held = ``pre_held`` + 1, and the post count is set to DEPTH - 1 - PRE_DEPTH.
-  With a post count of 0 the state goes straight to DONE.
+  held = ``pre_held`` + 1, and the post count is set to the room left,
+  DEPTH - 1 - PRE_DEPTH, or with POST_COUNT.ENABLE to
+  min(POST_COUNT.COUNT, DEPTH - 1 - PRE_DEPTH). With a post count of 0 the
+  state goes straight to DONE: the trigger record is the last one kept.
 - In POST, each write decrements the post count and increments held; the write
   that brings it to 0 ends the capture in DONE.
 - STOP in PRE keeps the last min(written, DEPTH) records:
@@ -520,7 +595,8 @@ Pointers (PTR_W bits, modulo DEPTH):
 - Readout index i (0 the oldest held) is slot ``start_ptr + i``, for i < held.
 
 The trigger record is thus preceded by exactly min(PRE_DEPTH, records before
-it since ARM) records, and at most DEPTH - 1 - PRE_DEPTH follow it. Held never
+it since ARM) records, and at most DEPTH - 1 - PRE_DEPTH follow it (at most
+min(COUNT, DEPTH - 1 - PRE_DEPTH) with the post-trigger stop count enabled). Held never
 exceeds DEPTH, and no write in POST lands on a held slot (the pre-trigger slots
 are ``trig_ptr - pre_held`` to ``trig_ptr - 1``; the last post write is
 ``trig_ptr + DEPTH - 1 - PRE_DEPTH``).
@@ -563,8 +639,9 @@ ERR cases:
 - an address in 0x000-0x0FF that is not a register, and 0x100-0x7FF;
 - a write to a read-only register (ID, CONFIG0, CONFIG1, STATUS, STAT_*) or to
   the window;
-- a write to TRIG_*, PRE_DEPTH or LIMIT_* while capturing, or decided in the
-  ARM pulse clock (it would commit in the first capturing clock); no effect;
+- a write to TRIG_*, TRIGA_*, SEQ_CTRL, PRE_DEPTH, POST_COUNT or LIMIT_*
+  while capturing, or decided in the ARM pulse clock (it would commit in the
+  first capturing clock); no effect;
 - a window read while capturing;
 - a window read at a record index at or beyond the records held.
 
@@ -578,7 +655,7 @@ write one to act (reads 0), W1C write one to clear.
 ====== ================== ====== ===================== ==================================================
 offset name               access reset                 fields
 ====== ================== ====== ===================== ==================================================
-0x000  ID                 RO     0x5254_0100           "RT", release 1.0
+0x000  ID                 RO     0x5254_0200           "RT", release 2.0
 0x004  CONFIG0            RO     parameters            [7:0] DEPTH, [15:8] DATA_W, [23:16] ADDR_W,
                                                        [31:24] TS_W
 0x008  CONFIG1            RO     parameters            [7:0] TCNT_W, [15:8] WCNT_W, [23:16]
@@ -588,7 +665,7 @@ offset name               access reset                 fields
                                                        FORCE_TRIGGER acts
 0x014  STATUS             RO     0                     [2:0] state (IDLE 0, PRE 1, POST 2, DONE 3,
                                                        STOPPED 4), [3] TRIGGERED, [15:8] records held,
-                                                       [23:16] trigger index
+                                                       [23:16] trigger index, [24] SEQ_ARMED
 0x018  IRQ_STATUS         W1C    0                     [0] TRIGGERED, [1] DONE
 0x01C  IRQ_ENABLE         RW     0                     [0] TRIGGERED, [1] DONE
 0x020  TRIG_CTRL          RW     0x0000_0130           [0] SRC_CYCLE, [1] SRC_VIOL, [2] SRC_TRIP,
@@ -599,6 +676,8 @@ offset name               access reset                 fields
 0x030  TRIG_DATA_MASK     RW     0                     [DATA_W-1:0]; 1 = compare this bit
 0x034  TRIG_VIOL_MASK     RW     0x1FF                 [8:0]
 0x038  PRE_DEPTH          RW     0                     [PTR_W-1:0], 0 to DEPTH-1
+0x03C  POST_COUNT         RW     0                     [0] ENABLE, [15:8] COUNT: post-trigger stop
+                                                       count (Capture control)
 0x040  LIMIT_AS           RW     1                     [TCNT_W-1:0]
 0x044  LIMIT_CS           RW     1                     [TCNT_W-1:0]
 0x048  LIMIT_ST           RW     3                     [TCNT_W-1:0]
@@ -607,10 +686,20 @@ offset name               access reset                 fields
 0x060  STAT_CYCLES        RO     0                     cycle records since ARM, saturating
 0x064  STAT_VIOL_CYCLES   RO     0                     of those, with a nonzero code, saturating
 0x068  STAT_VIOL_OR       RO     0                     [8:0] OR of their codes
+0x070  SEQ_CTRL           RW     0                     [0] SEQ_EN, [31:16] WINDOW (clocks, 0: no
+                                                       limit)
+0x074  TRIGA_CTRL         RW     0x0000_0030           stage A: [0] SRC_CYCLE, [1] SRC_VIOL,
+                                                       [2] SRC_TRIP, [4] KIND_READ, [5] KIND_WRITE
+0x078  TRIGA_ADDR_VAL     RW     0                     [ADDR_W-1:0]
+0x07C  TRIGA_ADDR_MASK    RW     0                     [ADDR_W-1:0]
+0x080  TRIGA_DATA_VAL     RW     0                     [DATA_W-1:0]
+0x084  TRIGA_DATA_MASK    RW     0                     [DATA_W-1:0]
+0x088  TRIGA_VIOL_MASK    RW     0x1FF                 [8:0]
 0x800  WINDOW             RO     none                  record i, word w at 0x800 + 16 i + 4 w
 ====== ================== ====== ===================== ==================================================
 
-CTRL, TRIG_*, PRE_DEPTH and LIMIT_* writes act at the end of the ACK clock.
+CTRL and the configuration registers (TRIG_*, TRIGA_*, SEQ_CTRL, PRE_DEPTH,
+POST_COUNT, LIMIT_*) act at the end of the ACK clock.
 ARM, STOP and FORCE_TRIGGER reach the capture path as one-clock pulses in the
 clock after the ACK clock (the ARM clock a of Timestamps). Statistics count the
 cycle records that the trigger stage accepts (those it sees in a capturing

@@ -8,6 +8,14 @@ export PLATFORM        = sky130hd
 export VERILOG_FILES = $(addprefix $(RT_ROOT)/,$(shell cat $(RT_ROOT)/rtl/ribbon_trace.f))
 export SDC_FILE      = $(RT_ROOT)/flow/constraint.sdc
 
+# Parameter set: PNR_SET=default or max (the widest set of the lint and elab
+# targets). Each set is its own flow variant, so both layouts can coexist.
+PNR_SET ?= default
+export FLOW_VARIANT = $(PNR_SET)
+ifeq ($(PNR_SET),max)
+export VERILOG_TOP_PARAMS = DATA_W 32 ADDR_W 16 DEPTH 128 TS_W 24 TCNT_W 12
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the adders map to slow ripple chains on sky130hd.
 export SYNTH_ARGS = -noabc

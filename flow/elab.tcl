@@ -1,6 +1,6 @@
 # Elaboration checks on the design read by read_slang: no latch, no
 # combinational loop, no undriven or multiply driven net.
-yosys hierarchy -check -top ribbon_trace
+yosys hierarchy -check -top $::env(ELAB_TOP)
 yosys proc
 yosys flatten
 yosys opt_clean

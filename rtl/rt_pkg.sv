@@ -110,13 +110,32 @@ package rt_pkg;
     viol_t vmask;
   } match_cfg_t;
 
+  // Stage A of the sequence trigger: a comparator set and its sources.
+  typedef struct packed {
+    logic src_cycle;
+    logic src_viol;
+    logic src_trip;
+    match_cfg_t match;
+  } stage_cfg_t;
+
+  // Stage B is the release-1 trigger (TRIG_CTRL and TRIG_*); sequence mode
+  // and stage A (SEQ_CTRL, TRIGA_*) follow it.
   typedef struct packed {
     logic src_cycle;
     logic src_viol;
     logic src_trip;
     logic [7:0] count;  // fire on the Nth event; 0: events never fire
     match_cfg_t match;
+    logic seq_en;
+    logic [15:0] window;  // clocks; 0: no limit
+    stage_cfg_t stage_a;
   } trig_cfg_t;
+
+  // Post-trigger stop count (POST_COUNT).
+  typedef struct packed {
+    logic en;
+    logic [7:0] count;
+  } post_cfg_t;
 
   // Capture states, as read in STATUS.STATE.
   typedef enum logic [2:0] {
@@ -142,6 +161,7 @@ package rt_pkg;
   localparam logic [11:0] REG_TRIG_DATA_MASK = 12'h030;
   localparam logic [11:0] REG_TRIG_VIOL_MASK = 12'h034;
   localparam logic [11:0] REG_PRE_DEPTH = 12'h038;
+  localparam logic [11:0] REG_POST_COUNT = 12'h03C;
   localparam logic [11:0] REG_LIMIT_AS = 12'h040;
   localparam logic [11:0] REG_LIMIT_CS = 12'h044;
   localparam logic [11:0] REG_LIMIT_ST = 12'h048;
@@ -150,6 +170,13 @@ package rt_pkg;
   localparam logic [11:0] REG_STAT_CYCLES = 12'h060;
   localparam logic [11:0] REG_STAT_VIOL_CYCLES = 12'h064;
   localparam logic [11:0] REG_STAT_VIOL_OR = 12'h068;
+  localparam logic [11:0] REG_SEQ_CTRL = 12'h070;
+  localparam logic [11:0] REG_TRIGA_CTRL = 12'h074;
+  localparam logic [11:0] REG_TRIGA_ADDR_VAL = 12'h078;
+  localparam logic [11:0] REG_TRIGA_ADDR_MASK = 12'h07C;
+  localparam logic [11:0] REG_TRIGA_DATA_VAL = 12'h080;
+  localparam logic [11:0] REG_TRIGA_DATA_MASK = 12'h084;
+  localparam logic [11:0] REG_TRIGA_VIOL_MASK = 12'h088;
   // Buffer window: 16 bytes per record from 0x800 to 0xFFF.
   localparam logic [11:0] WINDOW_BASE = 12'h800;
 
@@ -173,5 +200,15 @@ package rt_pkg;
   localparam int unsigned TRIG_KIND_WR = 5;
   localparam int unsigned TRIG_COUNT_LSB = 8;
   localparam logic [31:0] TRIG_CTRL_RST = 32'h0000_0130;  // N = 1, both kinds
+  localparam logic [31:0] TRIGA_CTRL_RST = 32'h0000_0030;  // both kinds, no source
+
+  // SEQ_CTRL and POST_COUNT fields.
+  localparam int unsigned SEQ_EN_BIT = 0;
+  localparam int unsigned SEQ_WINDOW_LSB = 16;
+  localparam int unsigned POST_EN_BIT = 0;
+  localparam int unsigned POST_COUNT_LSB = 8;
+
+  // STATUS bit of the sequencer (the other STATUS fields are in rt_regs).
+  localparam int unsigned STATUS_SEQ_ARMED = 24;
 
 endpackage
