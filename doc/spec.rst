@@ -23,13 +23,13 @@ Block diagram
 
 ::
 
-   bus pins ──► rt_pin_frontend ──► rt_cycle_decoder ──► rt_timing_checker ──► rt_trigger ──► rt_stamper
-   i_trip   ──►  (pin registers,     (framing FSM,         (limits, 9-bit        (rt_trig_match,  (deltas,
-                  rt_sync_2ff,        phase counters,       violation code)       Nth event,       TS_WRAP
-                  edge detect)        descriptor)  ◄─ timeout ─┘                  mark, o_trig)    marker)
-                        │ trip event ──────────────────────────────────────────────►│                │
-                                                                                                     ▼
-   Wishbone ◄──► rt_wb_slave ◄──► rt_regs ◄── status / readout ── rt_capture_ctrl ◄── rt_rec_fifo ◄──┘
+   bus pins ──► rt_pin_frontend ──► rt_cycle_decoder ──► rt_timing_checker ──► rt_trigger ───────► rt_stamper
+   i_trip   ──►  (pin registers,     (framing FSM,         (limits, 9-bit        (rt_trig_match x2,     (deltas,
+                  rt_sync_2ff,        phase counters,       violation code)       rt_trig_seq, Nth       TS_WRAP
+                  edge detect)        descriptor)  ◄─ timeout ─┘                  event, mark, o_trig)   marker)
+                        │ trip event ──────────────────────────────────────────────►│                     │
+                                                                                                          ▼
+   Wishbone ◄──► rt_wb_slave ◄──► rt_regs ◄── status / readout ── rt_capture_ctrl ◄── rt_rec_fifo ◄───────┘
                  (protocol)      (CSRs,                            (states, pointers,  (4 entries,
                                   window,                           pack / unpack)      4 in, 1 out)
                                   irq)                                    │ ▲
@@ -51,13 +51,18 @@ rt_cycle_decoder      framing FSM, phase counters, kind / lanes / address / data
                       capture, one cycle descriptor per cycle
 rt_timing_checker     limit compares and structural flags into the violation
                       code; live ready timeout back to the decoder
-rt_trig_match         one comparator set (address, data, kind, violation mask)
-rt_trigger            source enables, trip alignment, Nth-event counter, mark,
-                      FORCE, o_trig
+rt_trig_match         one comparator set (address, data by byte lane, kind,
+                      violation mask); one for each trigger stage
+rt_trig_seq           sequence mode: a stage-A event opens the window, only
+                      stage-B events inside it reach the counter; window expiry,
+                      SEQ_ARMED
+rt_trigger            the two stages' source enables, trip alignment, Nth-event
+                      counter, mark, FORCE, o_trig
 rt_stamper            timestamp deltas, TS_WRAP marker
 rt_rec_fifo           small multi-write, single-read record queue
-rt_capture_ctrl       capture states, pointers, pre-trigger count, buffer write
-                      and readout translation, record pack and unpack
+rt_capture_ctrl       capture states, pointers, pre-trigger count, post-trigger
+                      stop count, buffer write and readout translation, record
+                      pack and unpack
 rt_flop_ram           the buffer: DEPTH x REC_W flops, one write and one read
                       port, data not reset
 rt_wb_slave           Wishbone B4 classic protocol: one registered ACK or ERR per

@@ -4,6 +4,7 @@ rtl/rt_pin_frontend.sv
 rtl/rt_cycle_decoder.sv
 rtl/rt_timing_checker.sv
 rtl/rt_trig_match.sv
+rtl/rt_trig_seq.sv
 rtl/rt_trigger.sv
 rtl/rt_stamper.sv
 rtl/rt_rec_fifo.sv

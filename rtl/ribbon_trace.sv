@@ -79,6 +79,7 @@ module ribbon_trace
   limits_t                  limits;
   trig_cfg_t                trig_cfg;
   logic        [ PTR_W-1:0] pre_depth;
+  post_cfg_t                post_cfg;
   logic                     cmd_arm;
   logic                     cmd_stop;
   logic                     cmd_force;
@@ -87,6 +88,7 @@ module ribbon_trace
   logic        [ SRC_N-1:0] src_valid;
   rec_t        [ SRC_N-1:0] src_rec;
   logic                     trig_fired;
+  logic                     seq_armed;
   logic        [SLOT_N-1:0] slot_valid;
   rec_t        [SLOT_N-1:0] slot_rec;
   logic                     fifo_valid;
@@ -194,7 +196,8 @@ module ribbon_trace
       .o_valid    (src_valid),
       .o_rec      (src_rec),
       .o_trig     (o_trig),
-      .o_fired    (trig_fired)
+      .o_fired    (trig_fired),
+      .o_seq_armed(seq_armed)
   );
 
   rt_stamper #(
@@ -233,6 +236,7 @@ module ribbon_trace
       .i_arm       (cmd_arm),
       .i_stop      (cmd_stop),
       .i_pre_depth (pre_depth),
+      .i_post_cfg  (post_cfg),
       .i_fifo_valid(fifo_valid),
       .i_fifo_rec  (fifo_rec),
       .o_fifo_pop  (fifo_pop),
@@ -312,6 +316,7 @@ module ribbon_trace
       .i_trig_index(trig_index),
       .i_evt_trig  (evt_trig),
       .i_evt_done  (evt_done),
+      .i_seq_armed (seq_armed),
       .o_rd_index  (rd_index),
       .i_rd_rec    (rd_rec),
       .i_stat_valid(src_valid[SRC_CYCLE]),
@@ -320,6 +325,7 @@ module ribbon_trace
       .o_stop      (cmd_stop),
       .o_force     (cmd_force),
       .o_pre_depth (pre_depth),
+      .o_post_cfg  (post_cfg),
       .o_limits    (limits),
       .o_trig_cfg  (trig_cfg),
       .o_irq       (o_irq)

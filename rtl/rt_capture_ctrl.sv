@@ -1,6 +1,6 @@
-// Capture control: arm / stop / trigger states, buffer pointers and the exact
-// pre-trigger count; packs records into buffer words and translates readout
-// indices to slots.
+// Capture control: arm / stop / trigger states, buffer pointers, the exact
+// pre-trigger count and the post-trigger stop count; packs records into
+// buffer words and translates readout indices to slots.
 module rt_capture_ctrl
   import rt_pkg::*;
 #(
@@ -17,6 +17,7 @@ module rt_capture_ctrl
     input  logic                   i_arm,
     input  logic                   i_stop,
     input  logic       [PTR_W-1:0] i_pre_depth,
+    input  post_cfg_t              i_post_cfg,
     input  logic                   i_fifo_valid,
     input  rec_t                   i_fifo_rec,
     output logic                   o_fifo_pop,
@@ -50,6 +51,8 @@ module rt_capture_ctrl
   localparam logic [PTR_W:0] HELD_FULL = (PTR_W + 1)'(DEPTH);
   localparam logic [PTR_W-1:0] PTR_ONE = PTR_W'(1);
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
+  // POST_COUNT.COUNT is wider than the pointers at every DEPTH.
+  localparam int unsigned POST_W = $bits(i_post_cfg.count);
 
   if (REC_W != KIND_LSB + KIND_W) begin : g_bad_rec_w
     $fatal(
@@ -58,6 +61,9 @@ module rt_capture_ctrl
   end
   if (DEPTH != (1 << PTR_W)) begin : g_bad_depth
     $fatal(1, "rt_capture_ctrl: DEPTH must be a power of two, not %0d", DEPTH);
+  end
+  if (PTR_W >= POST_W) begin : g_bad_post_w
+    $fatal(1, "rt_capture_ctrl: DEPTH %0d is too deep for the post-trigger stop count", DEPTH);
   end
 
   cap_state_e             state_r;
@@ -89,6 +95,7 @@ module rt_capture_ctrl
   logic                   write;
   logic                   trig_write;
   logic       [PTR_W-1:0] pre_held;
+  logic       [PTR_W-1:0] post_room;
   logic       [PTR_W-1:0] post_init;
 
   // The FIFO always drains; records leaving outside a capturing clock, or in
@@ -100,7 +107,11 @@ module rt_capture_ctrl
   // PRE_DEPTH is below DEPTH, so min(written, PRE_DEPTH) only needs the
   // saturated count.
   assign pre_held = (held_r < {1'b0, i_pre_depth}) ? held_r[PTR_W-1:0] : i_pre_depth;
-  assign post_init = PTR_LAST - i_pre_depth;
+  // Records that may follow the trigger record: the room left after the
+  // pre-trigger slots, or fewer with the stop count enabled.
+  assign post_room = PTR_LAST - i_pre_depth;
+  assign post_init = (i_post_cfg.en && (i_post_cfg.count < POST_W'(post_room))) ?
+      i_post_cfg.count[PTR_W-1:0] : post_room;
 
   always_comb begin
     state_nxt = state_r;
@@ -286,10 +297,76 @@ module rt_capture_ctrl
     o_evt_done |-> ((state_r == CAP_DONE) && ($past(
       state_r
   ) != CAP_DONE)));
+  // Post-trigger stop count, from the rule and kept apart from the design's
+  // counter: the limit taken at the marked write, and the writes since.
+  int unsigned shadow_room;
+  int unsigned shadow_post_limit;
+  int unsigned shadow_post_limit_r;
+  int unsigned shadow_post_written_r;
+  assign shadow_room = DEPTH - 1 - int'(i_pre_depth);
+  assign shadow_post_limit = (i_post_cfg.en && int'(i_post_cfg.count) < shadow_room) ?
+      int'(i_post_cfg.count) : shadow_room;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_arm) begin
+      shadow_post_limit_r   <= 0;
+      shadow_post_written_r <= 0;
+    end else if (trig_write) begin
+      shadow_post_limit_r   <= shadow_post_limit;
+      shadow_post_written_r <= 0;
+    end else if (write && state_r == CAP_POST) begin
+      shadow_post_written_r <= shadow_post_written_r + 1;
+    end
+  end
+
+  // Never more post-trigger records than the post count allows: POST still
+  // has one to come, and DONE has exactly the count.
+  a_post_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_POST) |-> (shadow_post_written_r < shadow_post_limit_r));
+  a_post_done_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_DONE) |-> (shadow_post_written_r == shadow_post_limit_r));
+  a_post_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {CAP_POST, CAP_DONE}) |->
+    (32'(held_r) == 32'(trig_index_r) + 1 + shadow_post_written_r));
   a_evt_trig_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_trig |-> (triggered_r && !$past(
       triggered_r
   )));
+  // A record is written exactly when one leaves the FIFO in a capturing
+  // clock that is not an ARM or STOP clock.
+  a_we_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ram_we == (i_fifo_valid && o_capturing && !i_arm && !i_stop));
+  a_we_not_arm_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_we |-> (!i_arm && !i_stop));
+  // A POST write lands at or past the slot after the last record held.
+  a_post_past_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ram_we && (state_r == CAP_POST)) |-> ({1'b0, o_ram_waddr - start_ptr_r} >= held_r));
+  // The window set at the marked write starts trig_index slots before it.
+  a_trig_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_write |=> (start_ptr_r == ($past(
+      wr_ptr_r
+  ) - o_trig_index)));
+  a_trig_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trig_write |=> (o_held == ({1'b0, o_trig_index} + (PTR_W + 1)'(1))));
+  // wr_ptr is 0 after ARM and advances with every write.
+  a_wr_ptr_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |=> (wr_ptr_r == '0));
+  a_wr_ptr_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_arm |=> (wr_ptr_r == ($past(
+      wr_ptr_r
+  ) + PTR_W'($past(
+      o_ram_we
+  )))));
+  // Held after a STOP in POST is still the trigger record and those around it.
+  a_post_held_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == CAP_STOPPED) && triggered_r) |->
+    (32'(held_r) == 32'(trig_index_r) + 1 + shadow_post_written_r));
 `endif
 
 endmodule

@@ -99,7 +99,7 @@ package rt_pkg;
   localparam int unsigned LIMIT_HOLD_RST = 1;
   localparam int unsigned LIMIT_TO_RST = 64;
 
-  // One comparator set of the trigger (a second one is planned).
+  // One comparator set of the trigger; stages A and B have one each.
   typedef struct packed {
     logic kind_rd;
     logic kind_wr;
@@ -180,7 +180,7 @@ package rt_pkg;
   // Buffer window: 16 bytes per record from 0x800 to 0xFFF.
   localparam logic [11:0] WINDOW_BASE = 12'h800;
 
-  localparam logic [31:0] ID_VALUE = 32'h5254_0100;  // "RT", release 1.0
+  localparam logic [31:0] ID_VALUE = 32'h5254_0200;  // "RT", release 2.0
 
   // CTRL bits (write one to act).
   localparam int unsigned CTRL_ARM = 0;

@@ -1,5 +1,5 @@
-// Register file: control, status, trigger, pre-trigger and limit registers,
-// statistics, the buffer window and the interrupt.
+// Register file: control, status, trigger, sequencer, pre- and post-trigger
+// and limit registers, statistics, the buffer window and the interrupt.
 module rt_regs
   import rt_pkg::*;
 #(
@@ -28,6 +28,7 @@ module rt_regs
     input  logic       [PTR_W-1:0] i_trig_index,
     input  logic                   i_evt_trig,
     input  logic                   i_evt_done,
+    input  logic                   i_seq_armed,
     output logic       [PTR_W-1:0] o_rd_index,
     input  rec_t                   i_rd_rec,
     input  logic                   i_stat_valid,
@@ -36,6 +37,7 @@ module rt_regs
     output logic                   o_stop,
     output logic                   o_force,
     output logic       [PTR_W-1:0] o_pre_depth,
+    output post_cfg_t              o_post_cfg,
     output limits_t                o_limits,
     output trig_cfg_t              o_trig_cfg,
     output logic                   o_irq
@@ -66,6 +68,23 @@ module rt_regs
       TRIG_CTRL_W'((1 << TRIG_SRC_CYCLE) | (1 << TRIG_SRC_VIOL) | (1 << TRIG_SRC_TRIP) |
                    (1 << TRIG_KIND_RD) | (1 << TRIG_KIND_WR) |
                    (((1 << TRIG_COUNT_W) - 1) << TRIG_COUNT_LSB));
+  // TRIGA_CTRL is stored in its low TRIGA_W bits: the sources and kinds of
+  // TRIG_CTRL at the same positions, no count.
+  localparam int unsigned TRIGA_W = 8;
+  localparam logic [TRIGA_W-1:0] TRIGA_CTRL_FIELDS =
+      TRIGA_W'((1 << TRIG_SRC_CYCLE) | (1 << TRIG_SRC_VIOL) | (1 << TRIG_SRC_TRIP) |
+               (1 << TRIG_KIND_RD) | (1 << TRIG_KIND_WR));
+  // SEQ_CTRL: SEQ_EN and the 16-bit window in the upper half.
+  localparam int unsigned SEQ_WINDOW_W = $bits(o_trig_cfg.window);
+  localparam int unsigned SEQ_CTRL_W = SEQ_WINDOW_LSB + SEQ_WINDOW_W;
+  localparam logic [SEQ_CTRL_W-1:0] SEQ_CTRL_FIELDS = {
+    {SEQ_WINDOW_W{1'b1}}, SEQ_WINDOW_LSB'(1 << SEQ_EN_BIT)
+  };
+  // POST_COUNT: ENABLE and the 8-bit count.
+  localparam int unsigned POST_COUNT_W = $bits(o_post_cfg.count);
+  localparam int unsigned POST_CTRL_W = POST_COUNT_LSB + POST_COUNT_W;
+  localparam logic [POST_CTRL_W-1:0] POST_CTRL_FIELDS =
+      POST_CTRL_W'((1 << POST_EN_BIT) | (((1 << POST_COUNT_W) - 1) << POST_COUNT_LSB));
 
   // Statistics counters.
   localparam int unsigned STAT_W = 32;
@@ -165,6 +184,23 @@ module rt_regs
   logic [     VIOL_W-1:0] trig_vmask_nxt;
   logic [      PTR_W-1:0] pre_depth_r;
   logic [      PTR_W-1:0] pre_depth_nxt;
+  logic [POST_CTRL_W-1:0] post_ctrl_r;
+  logic [POST_CTRL_W-1:0] post_ctrl_nxt;
+  // Stage A and the sequencer.
+  logic [ SEQ_CTRL_W-1:0] seq_ctrl_r;
+  logic [ SEQ_CTRL_W-1:0] seq_ctrl_nxt;
+  logic [    TRIGA_W-1:0] triga_ctrl_r;
+  logic [    TRIGA_W-1:0] triga_ctrl_nxt;
+  logic [     ADDR_W-1:0] triga_aval_r;
+  logic [     ADDR_W-1:0] triga_aval_nxt;
+  logic [     ADDR_W-1:0] triga_amask_r;
+  logic [     ADDR_W-1:0] triga_amask_nxt;
+  logic [     DATA_W-1:0] triga_dval_r;
+  logic [     DATA_W-1:0] triga_dval_nxt;
+  logic [     DATA_W-1:0] triga_dmask_r;
+  logic [     DATA_W-1:0] triga_dmask_nxt;
+  logic [     VIOL_W-1:0] triga_vmask_r;
+  logic [     VIOL_W-1:0] triga_vmask_nxt;
   logic [     TCNT_W-1:0] limit_as_r;
   logic [     TCNT_W-1:0] limit_as_nxt;
   logic [     TCNT_W-1:0] limit_cs_r;
@@ -239,6 +275,7 @@ module rt_regs
         reg_rdata[STATUS_STATE_LSB+:$bits(cap_state_e)] = i_state;
         reg_rdata[STATUS_TRIGGERED]                     = i_triggered;
         reg_rdata[STATUS_HELD_LSB+:PTR_W+1]             = i_held;
+        reg_rdata[STATUS_SEQ_ARMED]                     = i_seq_armed;
         // The index is meaningful only once the trigger record is written.
         if (i_triggered) begin
           reg_rdata[STATUS_INDEX_LSB+:PTR_W] = i_trig_index;
@@ -273,6 +310,38 @@ module rt_regs
       end
       REG_PRE_DEPTH: begin
         reg_rdata[PTR_W-1:0] = pre_depth_r;
+        reg_locked = 1'b1;
+      end
+      REG_POST_COUNT: begin
+        reg_rdata[POST_CTRL_W-1:0] = post_ctrl_r;
+        reg_locked = 1'b1;
+      end
+      REG_SEQ_CTRL: begin
+        reg_rdata[SEQ_CTRL_W-1:0] = seq_ctrl_r;
+        reg_locked = 1'b1;
+      end
+      REG_TRIGA_CTRL: begin
+        reg_rdata[TRIGA_W-1:0] = triga_ctrl_r;
+        reg_locked = 1'b1;
+      end
+      REG_TRIGA_ADDR_VAL: begin
+        reg_rdata[ADDR_W-1:0] = triga_aval_r;
+        reg_locked = 1'b1;
+      end
+      REG_TRIGA_ADDR_MASK: begin
+        reg_rdata[ADDR_W-1:0] = triga_amask_r;
+        reg_locked = 1'b1;
+      end
+      REG_TRIGA_DATA_VAL: begin
+        reg_rdata[DATA_W-1:0] = triga_dval_r;
+        reg_locked = 1'b1;
+      end
+      REG_TRIGA_DATA_MASK: begin
+        reg_rdata[DATA_W-1:0] = triga_dmask_r;
+        reg_locked = 1'b1;
+      end
+      REG_TRIGA_VIOL_MASK: begin
+        reg_rdata[VIOL_W-1:0] = triga_vmask_r;
         reg_locked = 1'b1;
       end
       REG_LIMIT_AS: begin
@@ -331,28 +400,36 @@ module rt_regs
   // ----------------------------------------------------------------- write
   // Only acknowledged writes arrive here, in their ACK clock.
   always_comb begin
-    wr_byte_adr    = {i_wr_adr, WORD_ALIGN};
+    wr_byte_adr     = {i_wr_adr, WORD_ALIGN};
     // A write changes the selected bytes only: keep the others, take these.
-    wr_keep        = ~lane_mask(i_wr_sel);
-    wr_new         = i_wr_dat & ~wr_keep;
+    wr_keep         = ~lane_mask(i_wr_sel);
+    wr_new          = i_wr_dat & ~wr_keep;
 
-    arm_nxt        = 1'b0;
-    stop_nxt       = 1'b0;
-    force_nxt      = 1'b0;
-    irq_clear      = '0;
-    irq_enable_nxt = irq_enable_r;
-    trig_ctrl_nxt  = trig_ctrl_r;
-    trig_aval_nxt  = trig_aval_r;
-    trig_amask_nxt = trig_amask_r;
-    trig_dval_nxt  = trig_dval_r;
-    trig_dmask_nxt = trig_dmask_r;
-    trig_vmask_nxt = trig_vmask_r;
-    pre_depth_nxt  = pre_depth_r;
-    limit_as_nxt   = limit_as_r;
-    limit_cs_nxt   = limit_cs_r;
-    limit_st_nxt   = limit_st_r;
-    limit_hold_nxt = limit_hold_r;
-    limit_to_nxt   = limit_to_r;
+    arm_nxt         = 1'b0;
+    stop_nxt        = 1'b0;
+    force_nxt       = 1'b0;
+    irq_clear       = '0;
+    irq_enable_nxt  = irq_enable_r;
+    trig_ctrl_nxt   = trig_ctrl_r;
+    trig_aval_nxt   = trig_aval_r;
+    trig_amask_nxt  = trig_amask_r;
+    trig_dval_nxt   = trig_dval_r;
+    trig_dmask_nxt  = trig_dmask_r;
+    trig_vmask_nxt  = trig_vmask_r;
+    pre_depth_nxt   = pre_depth_r;
+    post_ctrl_nxt   = post_ctrl_r;
+    seq_ctrl_nxt    = seq_ctrl_r;
+    triga_ctrl_nxt  = triga_ctrl_r;
+    triga_aval_nxt  = triga_aval_r;
+    triga_amask_nxt = triga_amask_r;
+    triga_dval_nxt  = triga_dval_r;
+    triga_dmask_nxt = triga_dmask_r;
+    triga_vmask_nxt = triga_vmask_r;
+    limit_as_nxt    = limit_as_r;
+    limit_cs_nxt    = limit_cs_r;
+    limit_st_nxt    = limit_st_r;
+    limit_hold_nxt  = limit_hold_r;
+    limit_to_nxt    = limit_to_r;
 
     if (i_wr_valid) begin
       case (wr_byte_adr)
@@ -376,6 +453,25 @@ module rt_regs
         REG_TRIG_VIOL_MASK:
         trig_vmask_nxt = (trig_vmask_r & wr_keep[VIOL_W-1:0]) | wr_new[VIOL_W-1:0];
         REG_PRE_DEPTH: pre_depth_nxt = (pre_depth_r & wr_keep[PTR_W-1:0]) | wr_new[PTR_W-1:0];
+        REG_POST_COUNT:
+        post_ctrl_nxt = ((post_ctrl_r & wr_keep[POST_CTRL_W-1:0]) | wr_new[POST_CTRL_W-1:0]) &
+            POST_CTRL_FIELDS;
+        REG_SEQ_CTRL:
+        seq_ctrl_nxt = ((seq_ctrl_r & wr_keep[SEQ_CTRL_W-1:0]) | wr_new[SEQ_CTRL_W-1:0]) &
+            SEQ_CTRL_FIELDS;
+        REG_TRIGA_CTRL:
+        triga_ctrl_nxt = ((triga_ctrl_r & wr_keep[TRIGA_W-1:0]) | wr_new[TRIGA_W-1:0]) &
+            TRIGA_CTRL_FIELDS;
+        REG_TRIGA_ADDR_VAL:
+        triga_aval_nxt = (triga_aval_r & wr_keep[ADDR_W-1:0]) | wr_new[ADDR_W-1:0];
+        REG_TRIGA_ADDR_MASK:
+        triga_amask_nxt = (triga_amask_r & wr_keep[ADDR_W-1:0]) | wr_new[ADDR_W-1:0];
+        REG_TRIGA_DATA_VAL:
+        triga_dval_nxt = (triga_dval_r & wr_keep[DATA_W-1:0]) | wr_new[DATA_W-1:0];
+        REG_TRIGA_DATA_MASK:
+        triga_dmask_nxt = (triga_dmask_r & wr_keep[DATA_W-1:0]) | wr_new[DATA_W-1:0];
+        REG_TRIGA_VIOL_MASK:
+        triga_vmask_nxt = (triga_vmask_r & wr_keep[VIOL_W-1:0]) | wr_new[VIOL_W-1:0];
         REG_LIMIT_AS: limit_as_nxt = (limit_as_r & wr_keep[TCNT_W-1:0]) | wr_new[TCNT_W-1:0];
         REG_LIMIT_CS: limit_cs_nxt = (limit_cs_r & wr_keep[TCNT_W-1:0]) | wr_new[TCNT_W-1:0];
         REG_LIMIT_ST: limit_st_nxt = (limit_st_r & wr_keep[TCNT_W-1:0]) | wr_new[TCNT_W-1:0];
@@ -428,6 +524,14 @@ module rt_regs
       trig_dmask_r       <= '0;
       trig_vmask_r       <= '1;
       pre_depth_r        <= '0;
+      post_ctrl_r        <= '0;
+      seq_ctrl_r         <= '0;
+      triga_ctrl_r       <= TRIGA_CTRL_RST[TRIGA_W-1:0];
+      triga_aval_r       <= '0;
+      triga_amask_r      <= '0;
+      triga_dval_r       <= '0;
+      triga_dmask_r      <= '0;
+      triga_vmask_r      <= '1;
       limit_as_r         <= TCNT_W'(LIMIT_AS_RST);
       limit_cs_r         <= TCNT_W'(LIMIT_CS_RST);
       limit_st_r         <= TCNT_W'(LIMIT_ST_RST);
@@ -450,6 +554,14 @@ module rt_regs
       trig_dmask_r       <= trig_dmask_nxt;
       trig_vmask_r       <= trig_vmask_nxt;
       pre_depth_r        <= pre_depth_nxt;
+      post_ctrl_r        <= post_ctrl_nxt;
+      seq_ctrl_r         <= seq_ctrl_nxt;
+      triga_ctrl_r       <= triga_ctrl_nxt;
+      triga_aval_r       <= triga_aval_nxt;
+      triga_amask_r      <= triga_amask_nxt;
+      triga_dval_r       <= triga_dval_nxt;
+      triga_dmask_r      <= triga_dmask_nxt;
+      triga_vmask_r      <= triga_vmask_nxt;
       limit_as_r         <= limit_as_nxt;
       limit_cs_r         <= limit_cs_nxt;
       limit_st_r         <= limit_st_nxt;
@@ -468,6 +580,22 @@ module rt_regs
   assign o_irq = irq_r;
   assign o_pre_depth = pre_depth_r;
 
+  // Stage A, as the trigger takes it.
+  stage_cfg_t stage_a_cfg;
+  always_comb begin
+    stage_a_cfg                         = '0;
+    stage_a_cfg.src_cycle               = triga_ctrl_r[TRIG_SRC_CYCLE];
+    stage_a_cfg.src_viol                = triga_ctrl_r[TRIG_SRC_VIOL];
+    stage_a_cfg.src_trip                = triga_ctrl_r[TRIG_SRC_TRIP];
+    stage_a_cfg.match.kind_rd           = triga_ctrl_r[TRIG_KIND_RD];
+    stage_a_cfg.match.kind_wr           = triga_ctrl_r[TRIG_KIND_WR];
+    stage_a_cfg.match.aval[ADDR_W-1:0]  = triga_aval_r;
+    stage_a_cfg.match.amask[ADDR_W-1:0] = triga_amask_r;
+    stage_a_cfg.match.dval[DATA_W-1:0]  = triga_dval_r;
+    stage_a_cfg.match.dmask[DATA_W-1:0] = triga_dmask_r;
+    stage_a_cfg.match.vmask             = triga_vmask_r;
+  end
+
   always_comb begin
     o_trig_cfg                         = '0;
     o_trig_cfg.src_cycle               = trig_ctrl_r[TRIG_SRC_CYCLE];
@@ -481,6 +609,13 @@ module rt_regs
     o_trig_cfg.match.dval[DATA_W-1:0]  = trig_dval_r;
     o_trig_cfg.match.dmask[DATA_W-1:0] = trig_dmask_r;
     o_trig_cfg.match.vmask             = trig_vmask_r;
+    o_trig_cfg.seq_en                  = seq_ctrl_r[SEQ_EN_BIT];
+    o_trig_cfg.window                  = seq_ctrl_r[SEQ_WINDOW_LSB+:SEQ_WINDOW_W];
+    o_trig_cfg.stage_a                 = stage_a_cfg;
+
+    o_post_cfg                         = '0;
+    o_post_cfg.en                      = post_ctrl_r[POST_EN_BIT];
+    o_post_cfg.count                   = post_ctrl_r[POST_COUNT_LSB+:POST_COUNT_W];
 
     o_limits                           = '0;
     o_limits.l_as[TCNT_W-1:0]          = limit_as_r;
@@ -491,8 +626,8 @@ module rt_regs
   end
 
 `ifndef SYNTHESIS
-  logic [$bits(o_trig_cfg)+$bits(o_limits)+PTR_W-1:0] locked_cfg;
-  assign locked_cfg = {o_trig_cfg, o_limits, o_pre_depth};
+  logic [$bits(o_trig_cfg)+$bits(o_limits)+PTR_W+$bits(o_post_cfg)-1:0] locked_cfg;
+  assign locked_cfg = {o_trig_cfg, o_limits, o_pre_depth, o_post_cfg};
 
   // Commands are one-clock pulses, one at a time.
   a_cmd_onehot :
@@ -508,6 +643,11 @@ module rt_regs
     |-> (o_req_err ##2 $stable(
       locked_cfg
   )));
+  // STATUS.SEQ_ARMED is the sequencer's window of the request clock.
+  a_status_seq_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_req_valid && !i_req_we && req_byte_adr == REG_STATUS)
+    |-> (o_req_rdata[STATUS_SEQ_ARMED] == i_seq_armed));
   // Only acknowledged writes reach the write port, never to a read-only one.
   a_no_ro_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
