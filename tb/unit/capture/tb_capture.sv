@@ -2,6 +2,8 @@
 // random record streams against a pointer model and a queue model of the
 // records since ARM (doc/spec.rst, Capture control, Records); status, events,
 // buffer writes and the readout of every held record, field by field.
+// +post=1 draws the post-trigger stop count (POST_COUNT) for every capture;
+// without it the stop count stays disabled, as in release 1.
 module tb_capture
   import rt_pkg::*;
 #(
@@ -23,6 +25,7 @@ module tb_capture
   logic                   arm;
   logic                   stop;
   logic       [PTR_W-1:0] pre_depth;
+  post_cfg_t              post_cfg;
   logic                   fifo_valid;
   rec_t                   fifo_rec;
   logic                   fifo_pop;
@@ -52,6 +55,7 @@ module tb_capture
       .i_arm       (arm),
       .i_stop      (stop),
       .i_pre_depth (pre_depth),
+      .i_post_cfg  (post_cfg),
       .i_fifo_valid(fifo_valid),
       .i_fifo_rec  (fifo_rec),
       .o_fifo_pop  (fifo_pop),
@@ -130,6 +134,10 @@ module tb_capture
   int m_post_left = 0;
   int m_trig_index = 0;
   int m_pre_depth = 0;
+  // POST_COUNT of this capture, and the post count set at the trigger.
+  bit m_post_en = 1'b0;
+  int m_post_count = 0;
+  int m_post_total = 0;
   bit m_triggered = 1'b0;
   bit m_evt_trig = 1'b0;
   bit m_evt_done = 1'b0;
@@ -156,6 +164,16 @@ module tb_capture
   int unsigned cov_dropped_mark = 0;
   int unsigned cov_readouts = 0;
   int unsigned cov_full_buffer = 0;
+  // Post-trigger stop count: enabled with COUNT 0, 1, between 1 and the room
+  // left, above it, each with full [1] and short [0] pre-trigger history.
+  int unsigned cov_post_zero[2];
+  int unsigned cov_post_one[2];
+  int unsigned cov_post_mid[2];
+  int unsigned cov_post_above[2];
+  int unsigned cov_post_disabled = 0;
+  int unsigned cov_post_done = 0;
+  int unsigned cov_post_stop = 0;
+  int unsigned cov_post_arm = 0;
 
   function automatic int model_held();
     case (m_state)
@@ -163,6 +181,13 @@ module tb_capture
       CAP_PRE:  return m_written;
       default:  return m_held;
     endcase
+  endfunction
+
+  function automatic void classify_post(int count, int room, bit full_history);
+    if (count == 0) cov_post_zero[full_history]++;
+    else if (count > room) cov_post_above[full_history]++;
+    else if (count == 1) cov_post_one[full_history]++;
+    else if (count < room) cov_post_mid[full_history]++;
   endfunction
 
   // The last count records of the history, oldest first.
@@ -185,7 +210,7 @@ module tb_capture
     check_bits("o_evt_done", REC_BITS'(evt_done), REC_BITS'(m_evt_done));
     if (m_state == CAP_DONE && m_triggered)
       check_bits("records after the trigger at DONE", REC_BITS'(held - trig_index - 1),
-                 REC_BITS'(DEPTH - 1 - m_pre_depth));
+                 REC_BITS'(m_post_total));
     if (!rst_n) return;
     // FIFO drain and buffer write, combinational.
     check_bits("o_fifo_pop", REC_BITS'(fifo_pop), REC_BITS'(fifo_valid));
@@ -217,6 +242,9 @@ module tb_capture
       checks_on = 1'b1;
     end else if (arm) begin
       cov_arm_from[m_state]++;
+      if (m_state == CAP_POST && m_post_en) cov_post_arm++;
+      m_post_en = post_cfg.en;
+      m_post_count = int'(post_cfg.count);
       m_state = CAP_PRE;
       m_wr_ptr = 0;
       m_written = 0;
@@ -234,10 +262,13 @@ module tb_capture
         if (hist_q.size() == DEPTH && m_wr_ptr != 0) cov_stop_pre_wrapped++;
       end else begin
         cov_stop_post++;
+        if (m_post_en && m_post_left > 0) cov_post_stop++;
       end
       m_state = CAP_STOPPED;
     end else if (is_capturing(m_state) && fifo_valid) begin
       if (m_pre_depth != int'(pre_depth)) $fatal(1, "bench: PRE_DEPTH changed while capturing");
+      if (m_post_en != post_cfg.en || m_post_count != int'(post_cfg.count))
+        $fatal(1, "bench: POST_COUNT changed while capturing");
       m_ram[m_wr_ptr] = fifo_rec;
       if (m_state == CAP_PRE) begin
         if (fifo_rec.mark) begin
@@ -245,7 +276,15 @@ module tb_capture
           m_start_ptr = (m_wr_ptr - pre_held + DEPTH) % DEPTH;
           m_trig_index = pre_held;
           m_held = pre_held + 1;
+          // The room left, or with POST_COUNT.ENABLE the smaller of COUNT and it.
           m_post_left = DEPTH - 1 - m_pre_depth;
+          if (m_post_en) begin
+            classify_post(m_post_count, m_post_left, m_written >= m_pre_depth);
+            m_post_left = min_int(m_post_count, m_post_left);
+          end else if (post_cfg.count != 0) begin
+            cov_post_disabled++;
+          end
+          m_post_total = m_post_left;
           tail_of_history(pre_held, exp_q);
           exp_q.push_back(fifo_rec);
           m_triggered = 1'b1;
@@ -273,6 +312,7 @@ module tb_capture
           m_state = CAP_DONE;
           m_evt_done = 1'b1;
           cov_done++;
+          if (m_post_en) cov_post_done++;
         end
       end
       m_wr_ptr  = (m_wr_ptr + 1) % DEPTH;
@@ -370,6 +410,27 @@ module tb_capture
     return $urandom_range(DEPTH - 1);
   endfunction
 
+  bit post_mode = 1'b0;
+
+  // POST_COUNT for a capture with PRE_DEPTH pre: mostly enabled, COUNT 0, 1,
+  // between 1 and the room left, at it, above it or anything; disabled with a
+  // random COUNT, which must not matter.
+  function automatic post_cfg_t pick_post(int pre);
+    post_cfg_t pcfg;
+    int room;
+    int unsigned pick;
+    room = DEPTH - 1 - pre;
+    pcfg.en = $urandom_range(4) != 0;
+    pick = $urandom_range(99);
+    if (pick < 15) pcfg.count = 8'd0;
+    else if (pick < 30) pcfg.count = 8'd1;
+    else if (pick < 60) pcfg.count = 8'($urandom_range(2, (room > 2) ? room - 1 : 2));
+    else if (pick < 65) pcfg.count = 8'(room);
+    else if (pick < 85) pcfg.count = 8'($urandom_range(room + 1, 255));
+    else pcfg.count = 8'($urandom_range(255));
+    return pcfg;
+  endfunction
+
   function automatic int pick_mark_at();
     int unsigned pick = $urandom_range(99);
     if (pick < 8) return NO_MARK;
@@ -384,7 +445,10 @@ module tb_capture
     int end_at;
     int unsigned limit;
     int unsigned rates[4] = '{100, 90, 50, 20};
-    if (!is_capturing(m_state)) pre_depth = PTR_W'(pick_pre_depth());
+    if (!is_capturing(m_state)) begin
+      pre_depth = PTR_W'(pick_pre_depth());
+      if (post_mode) post_cfg = pick_post(int'(pre_depth));
+    end
     rate_pct = rates[$urandom_range(3)];
     offered  = 0;
     drive(1'b1, 1'b0, 1'b0);
@@ -422,11 +486,13 @@ module tb_capture
     end_e how;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("arms=%d", n_arms)) n_arms = 100;
+    if (!$value$plusargs("post=%d", post_mode)) post_mode = 1'b0;
     process::self().srandom(seed);
     watchdog_limit = n_arms * (50 * DEPTH + 500) + 1000;
     rst_n = 1'b0;
     drive(1'b0, 1'b0, 1'b0);
     pre_depth = '0;
+    post_cfg  = '0;
     @(posedge clk);
     #1;
     do_reset(2);
@@ -465,6 +531,28 @@ module tb_capture
     if (cov_dropped_mark == 0) coverage_hole("no marked record in a STOP clock");
     if (cov_full_buffer == 0) coverage_hole("no capture ended with DEPTH records held");
     if (cov_readouts == 0) coverage_hole("no record read out");
+    if (post_mode) begin
+      for (int full = 0; full < 2; full++) begin
+        if (cov_post_zero[full] == 0)
+          coverage_hole($sformatf("no POST_COUNT 0, full history %0d", full));
+        if (cov_post_one[full] == 0)
+          coverage_hole($sformatf("no POST_COUNT 1, full history %0d", full));
+        if (cov_post_mid[full] == 0)
+          coverage_hole($sformatf("no POST_COUNT below the room left, full history %0d", full));
+        if (cov_post_above[full] == 0)
+          coverage_hole($sformatf("no POST_COUNT above the room left, full history %0d", full));
+      end
+      if (cov_post_disabled == 0)
+        coverage_hole("no trigger with POST_COUNT disabled and COUNT set");
+      if (cov_post_done == 0) coverage_hole("no capture ended by the post count");
+      if (cov_post_stop == 0) coverage_hole("no STOP before the post count was reached");
+      if (cov_post_arm == 0) coverage_hole("no ARM in POST with the post count enabled");
+      $display("post: zero %0d/%0d one %0d/%0d mid %0d/%0d above %0d/%0d (short/full history)",
+               cov_post_zero[0], cov_post_zero[1], cov_post_one[0], cov_post_one[1],
+               cov_post_mid[0], cov_post_mid[1], cov_post_above[0], cov_post_above[1]);
+      $display("post: disabled %0d, DONE %0d, STOP in POST %0d, ARM in POST %0d",
+               cov_post_disabled, cov_post_done, cov_post_stop, cov_post_arm);
+    end
     if (n_checks == 0) $fatal(1, "no checks ran");
     if (n_errors == 0) $display("TEST PASSED: capture DEPTH %0d, %0d checks", DEPTH, n_checks);
     else $display("TEST FAILED: %0d mismatches", n_errors);

@@ -1,7 +1,8 @@
 // Unit bench of rt_wb_slave with rt_regs, wired as in ribbon_trace: a
 // clock-by-clock model of the Wishbone slave, the register file, the window,
 // the statistics and the interrupt from doc/spec.rst, directed cases and
-// random traffic on a fixed seed. +test= selects the case.
+// random traffic on a fixed seed. +test= selects the case; +test=new_regs
+// covers the sequence-trigger and post-count registers on their own.
 module tb_regs
   import rt_pkg::*;
 #(
@@ -33,6 +34,17 @@ module tb_regs
   // TRIG_CTRL: [0] SRC_CYCLE, [1] SRC_VIOL, [2] SRC_TRIP, [4] KIND_READ,
   // [5] KIND_WRITE, [15:8] COUNT.
   localparam logic [31:0] TRIG_CTRL_FIELD = 32'h0000_FF37;
+  // TRIGA_CTRL: the sources and kinds of TRIG_CTRL, no count.
+  localparam logic [31:0] TRIGA_CTRL_FIELD = 32'h0000_0037;
+  localparam logic [31:0] TRIGA_CTRL_RESET = 32'h0000_0030;
+  // SEQ_CTRL: [0] SEQ_EN, [31:16] WINDOW.
+  localparam logic [31:0] SEQ_CTRL_FIELD = 32'hFFFF_0001;
+  // POST_COUNT: [0] ENABLE, [15:8] COUNT.
+  localparam logic [31:0] POST_COUNT_FIELD = 32'h0000_FF01;
+  // STATUS: state, TRIGGERED, records held, trigger index, SEQ_ARMED.
+  localparam logic [31:0] STATUS_FIELD = 32'h01FF_FF0F;
+  // ID: "RT", release 2.0.
+  localparam logic [31:0] ID_SPEC = 32'h5254_0200;
   localparam logic [31:0] STAT_MAX = 32'hFFFF_FFFF;
 
   // ---------------------------------------------------------------- clock, bus, DUT
@@ -53,6 +65,7 @@ module tb_regs
   logic                   evt_done;
   logic                   stat_valid;
   viol_t                  stat_viol;
+  logic                   seq_armed;
   // Readout path: the capture control's slot translation is outside this
   // bench, so index i reads rec_mem[i] in the same clock.
   rec_t                   rec_mem    [DEPTH];
@@ -66,6 +79,7 @@ module tb_regs
   logic      [PTR_W-1:0] pre_depth;
   limits_t               limits;
   trig_cfg_t             trig_cfg;
+  post_cfg_t             post_cfg;
   logic                  irq;
 
   logic                  req_valid;
@@ -130,12 +144,14 @@ module tb_regs
       .i_rd_rec    (rd_rec),
       .i_stat_valid(stat_valid),
       .i_stat_viol (stat_viol),
+      .i_seq_armed (seq_armed),
       .o_arm       (cmd_arm),
       .o_stop      (cmd_stop),
       .o_force     (cmd_force),
       .o_pre_depth (pre_depth),
       .o_limits    (limits),
       .o_trig_cfg  (trig_cfg),
+      .o_post_cfg  (post_cfg),
       .o_irq       (irq)
   );
 
@@ -166,6 +182,7 @@ module tb_regs
     output evt_done;
     output stat_valid;
     output stat_viol;
+    output seq_armed;
   endclocking
 
   longint unsigned watchdog_clocks;
@@ -224,11 +241,11 @@ module tb_regs
 
   function automatic void build_reg_map();
     reg_map.delete();
-    add_reg(REG_ID, "ID", ACC_RO, 0, '1, ID_VALUE);
+    add_reg(REG_ID, "ID", ACC_RO, 0, '1, ID_SPEC);
     add_reg(REG_CONFIG0, "CONFIG0", ACC_RO, 0, '1, config0_value());
     add_reg(REG_CONFIG1, "CONFIG1", ACC_RO, 0, '1, config1_value());
     add_reg(REG_CTRL, "CTRL", ACC_W1, 0, 32'h7, 0);
-    add_reg(REG_STATUS, "STATUS", ACC_RO, 0, 32'h00FF_FF0F, 0);
+    add_reg(REG_STATUS, "STATUS", ACC_RO, 0, STATUS_FIELD, 0);
     add_reg(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 0, IRQ_FIELD, 0);
     add_reg(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 0, IRQ_FIELD, 0);
     add_reg(REG_TRIG_CTRL, "TRIG_CTRL", ACC_RW, 1, TRIG_CTRL_FIELD, TRIG_CTRL_RST);
@@ -238,6 +255,7 @@ module tb_regs
     add_reg(REG_TRIG_DATA_MASK, "TRIG_DATA_MASK", ACC_RW, 1, DATA_FIELD, 0);
     add_reg(REG_TRIG_VIOL_MASK, "TRIG_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, 32'h1FF);
     add_reg(REG_PRE_DEPTH, "PRE_DEPTH", ACC_RW, 1, PTR_FIELD, 0);
+    add_reg(REG_POST_COUNT, "POST_COUNT", ACC_RW, 1, POST_COUNT_FIELD, 0);
     add_reg(REG_LIMIT_AS, "LIMIT_AS", ACC_RW, 1, TCNT_FIELD, LIMIT_AS_RST);
     add_reg(REG_LIMIT_CS, "LIMIT_CS", ACC_RW, 1, TCNT_FIELD, LIMIT_CS_RST);
     add_reg(REG_LIMIT_ST, "LIMIT_ST", ACC_RW, 1, TCNT_FIELD, LIMIT_ST_RST);
@@ -246,6 +264,13 @@ module tb_regs
     add_reg(REG_STAT_CYCLES, "STAT_CYCLES", ACC_RO, 0, '1, 0);
     add_reg(REG_STAT_VIOL_CYCLES, "STAT_VIOL_CYCLES", ACC_RO, 0, '1, 0);
     add_reg(REG_STAT_VIOL_OR, "STAT_VIOL_OR", ACC_RO, 0, VIOL_FIELD, 0);
+    add_reg(REG_SEQ_CTRL, "SEQ_CTRL", ACC_RW, 1, SEQ_CTRL_FIELD, 0);
+    add_reg(REG_TRIGA_CTRL, "TRIGA_CTRL", ACC_RW, 1, TRIGA_CTRL_FIELD, TRIGA_CTRL_RESET);
+    add_reg(REG_TRIGA_ADDR_VAL, "TRIGA_ADDR_VAL", ACC_RW, 1, ADDR_FIELD, 0);
+    add_reg(REG_TRIGA_ADDR_MASK, "TRIGA_ADDR_MASK", ACC_RW, 1, ADDR_FIELD, 0);
+    add_reg(REG_TRIGA_DATA_VAL, "TRIGA_DATA_VAL", ACC_RW, 1, DATA_FIELD, 0);
+    add_reg(REG_TRIGA_DATA_MASK, "TRIGA_DATA_MASK", ACC_RW, 1, DATA_FIELD, 0);
+    add_reg(REG_TRIGA_VIOL_MASK, "TRIGA_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, 32'h1FF);
   endfunction
 
   function automatic int find_reg(logic [11:0] addr);
@@ -361,7 +386,7 @@ module tb_regs
     case (reg_map[idx].addr)
       REG_CTRL: value = '0;
       REG_STATUS: begin
-        value = {8'd0, 8'(trig_index), 8'(held), 4'd0, triggered, cap_state};
+        value = {7'd0, seq_armed, 8'(trig_index), 8'(held), 4'd0, triggered, cap_state};
         // The trigger index is only defined with TRIGGERED.
         if (!triggered) defined = 32'hFF00_FFFF;
       end
@@ -388,7 +413,30 @@ module tb_regs
     tcfg.match.dval = DATA_W_MAX'(model_reg(REG_TRIG_DATA_VAL));
     tcfg.match.dmask = DATA_W_MAX'(model_reg(REG_TRIG_DATA_MASK));
     tcfg.match.vmask = viol_t'(model_reg(REG_TRIG_VIOL_MASK));
+    tctrl = model_reg(REG_SEQ_CTRL);
+    tcfg.seq_en = tctrl[SEQ_EN_BIT];
+    tcfg.window = tctrl[SEQ_WINDOW_LSB+:16];
+    tctrl = model_reg(REG_TRIGA_CTRL);
+    tcfg.stage_a.src_cycle = tctrl[TRIG_SRC_CYCLE];
+    tcfg.stage_a.src_viol = tctrl[TRIG_SRC_VIOL];
+    tcfg.stage_a.src_trip = tctrl[TRIG_SRC_TRIP];
+    tcfg.stage_a.match.kind_rd = tctrl[TRIG_KIND_RD];
+    tcfg.stage_a.match.kind_wr = tctrl[TRIG_KIND_WR];
+    tcfg.stage_a.match.aval = ADDR_W_MAX'(model_reg(REG_TRIGA_ADDR_VAL));
+    tcfg.stage_a.match.amask = ADDR_W_MAX'(model_reg(REG_TRIGA_ADDR_MASK));
+    tcfg.stage_a.match.dval = DATA_W_MAX'(model_reg(REG_TRIGA_DATA_VAL));
+    tcfg.stage_a.match.dmask = DATA_W_MAX'(model_reg(REG_TRIGA_DATA_MASK));
+    tcfg.stage_a.match.vmask = viol_t'(model_reg(REG_TRIGA_VIOL_MASK));
     return tcfg;
+  endfunction
+
+  function automatic post_cfg_t model_post_cfg();
+    post_cfg_t pcfg;
+    logic [31:0] value;
+    value = model_reg(REG_POST_COUNT);
+    pcfg.en = value[POST_EN_BIT];
+    pcfg.count = value[POST_COUNT_LSB+:8];
+    return pcfg;
   endfunction
 
   function automatic limits_t model_limits();
@@ -450,6 +498,10 @@ module tb_regs
     end
     exp_lim = model_limits();
     if (limits !== exp_lim) fail($sformatf("o_limits 0x%h, expected 0x%h", limits, exp_lim));
+    checks++;
+    if (post_cfg !== model_post_cfg()) begin
+      fail($sformatf("o_post_cfg 0x%h, expected 0x%h", post_cfg, model_post_cfg()));
+    end
     if (32'(pre_depth) !== model_reg(REG_PRE_DEPTH)) begin
       fail($sformatf("o_pre_depth %0d, expected %0d", pre_depth, model_reg(REG_PRE_DEPTH)));
     end
@@ -648,6 +700,7 @@ module tb_regs
     cb_s.evt_done   <= 1'b0;
     cb_s.stat_valid <= 1'b0;
     cb_s.stat_viol  <= '0;
+    cb_s.seq_armed  <= 1'b0;
   endtask
 
   task automatic set_capturing(logic on);
@@ -715,7 +768,7 @@ module tb_regs
 
   function automatic logic [31:0] expected_reset(int idx);
     case (reg_map[idx].addr)
-      REG_STATUS: return {8'd0, 8'(trig_index), 8'(held), 4'd0, triggered, cap_state};
+      REG_STATUS: return {7'd0, seq_armed, 8'(trig_index), 8'(held), 4'd0, triggered, cap_state};
       default: return reg_map[idx].reset_value;
     endcase
   endfunction
@@ -737,6 +790,17 @@ module tb_regs
         trig_cfg.match.aval !== '0 || trig_cfg.match.amask !== '0 || trig_cfg.match.dval !== '0 ||
         trig_cfg.match.dmask !== '0) begin
       fail($sformatf("o_trig_cfg after reset: 0x%h", trig_cfg));
+    end
+    checks++;
+    if (trig_cfg.seq_en !== 1'b0 || trig_cfg.window !== 16'd0 ||
+        trig_cfg.stage_a.src_cycle !== 1'b0 || trig_cfg.stage_a.src_viol !== 1'b0 ||
+        trig_cfg.stage_a.src_trip !== 1'b0 || trig_cfg.stage_a.match.kind_rd !== 1'b1 ||
+        trig_cfg.stage_a.match.kind_wr !== 1'b1 || trig_cfg.stage_a.match.vmask !== 9'h1FF ||
+        trig_cfg.stage_a.match.aval !== '0 || trig_cfg.stage_a.match.amask !== '0 ||
+        trig_cfg.stage_a.match.dval !== '0 || trig_cfg.stage_a.match.dmask !== '0 ||
+        post_cfg.en !== 1'b0 || post_cfg.count !== 8'd0) begin
+      fail($sformatf("sequence and post-count outputs after reset: 0x%h / 0x%h", trig_cfg, post_cfg
+           ));
     end
     checks++;
     if (limits.l_as !== 12'd1 || limits.l_cs !== 12'd1 || limits.l_st !== 12'd3 ||
@@ -809,11 +873,11 @@ module tb_regs
     logic [11:0] addr;
     logic [11:0] gaps [$];
     gaps.push_back(12'h00C);
-    gaps.push_back(12'h03C);
     /*verilator unroll_disable*/
     for (int word = 12'h054; word <= 12'h05C; word += 4) gaps.push_back(12'(word));
+    gaps.push_back(12'h06C);
     /*verilator unroll_disable*/
-    for (int word = 12'h06C; word <= 12'h0FC; word += 4) gaps.push_back(12'(word));
+    for (int word = 12'h08C; word <= 12'h0FC; word += 4) gaps.push_back(12'(word));
     // 0x100-0x7FF: both ends, every 64th byte and some random words.
     /*verilator unroll_disable*/
     for (int word = 12'h100; word <= 12'h7FC; word += 12'h40) gaps.push_back(12'(word));
@@ -1162,7 +1226,7 @@ module tb_regs
   task automatic test_config();
     read_expect("CONFIG0", REG_CONFIG0, {8'(TS_W), 8'(ADDR_W), 8'(DATA_W), 8'(DEPTH)}, '1, 1'b0);
     read_expect("CONFIG1", REG_CONFIG1, {8'd0, 8'd4, 8'(WCNT_W), 8'(TCNT_W)}, '1, 1'b0);
-    read_expect("ID", REG_ID, 32'h5254_0100, '1, 1'b0);
+    read_expect("ID", REG_ID, ID_SPEC, '1, 1'b0);
   endtask
 
   // ---------------------------------------------------------------- directed: abandon, held STB
@@ -1200,7 +1264,7 @@ module tb_regs
     check_value("held STB: read after write", data, 32'h5 & ADDR_FIELD);
     bus_xfer(1'b1, REG_LIMIT_AS, 32'h2, 4'hF, 1'b1, data, resp_err);
     resp_clocks.push_back(wb.last_resp_clk);
-    bus_xfer(1'b0, 12'h03C, '0, 4'hF, 1'b1, data, resp_err);
+    bus_xfer(1'b0, 12'h00C, '0, 4'hF, 1'b1, data, resp_err);
     resp_clocks.push_back(wb.last_resp_clk);
     check_value("held STB: ERR in a run", 32'(resp_err), 1);
     bus_xfer(1'b0, REG_LIMIT_AS, '0, 4'hF, 1'b1, data, resp_err);
@@ -1212,7 +1276,7 @@ module tb_regs
     resp_clocks.push_back(wb.last_resp_clk);
     bus_xfer(1'b0, REG_ID, '0, 4'hF, 1'b0, data, resp_err);
     resp_clocks.push_back(wb.last_resp_clk);
-    check_value("held STB: ID", data, ID_VALUE);
+    check_value("held STB: ID", data, ID_SPEC);
     /*verilator unroll_disable*/
     for (int pos = 1; pos < resp_clocks.size(); pos++) begin
       check_value($sformatf("held STB: response %0d two clocks after the one before", pos),
@@ -1386,6 +1450,154 @@ module tb_regs
     read_expect("repeated write", REG_LIMIT_ST, value, '1, 1'b0);
   endtask
 
+  // ---------------------------------------------------------------- directed: release-2 registers
+  // POST_COUNT, SEQ_CTRL and TRIGA_*: reset values, read-back within the
+  // field, SEL, the lock while capturing and in the ARM pulse clock, their
+  // decode into o_trig_cfg and o_post_cfg; STATUS.SEQ_ARMED, ID and the map
+  // around them.
+  function automatic logic is_new_reg(logic [11:0] addr);
+    return addr == REG_POST_COUNT || (addr >= REG_SEQ_CTRL && addr <= REG_TRIGA_VIOL_MASK);
+  endfunction
+
+  task automatic test_new_regs();
+    logic [31:0] field;
+    logic [31:0] value;
+    logic [3:0] sel;
+    int unsigned new_regs;
+    // ID and reset values.
+    read_expect("ID, release 2.0", REG_ID, ID_SPEC, '1, 1'b0);
+    new_regs = 0;
+    foreach (reg_map[idx]) begin
+      if (!is_new_reg(reg_map[idx].addr)) continue;
+      new_regs++;
+      read_expect({"reset value ", reg_map[idx].name}, reg_map[idx].addr, reg_map[idx].reset_value,
+                  '1, 1'b0);
+    end
+    check_value("release-2 registers in the map", new_regs, 8);
+    read_expect("POST_COUNT reset", REG_POST_COUNT, 32'h0, '1, 1'b0);
+    read_expect("SEQ_CTRL reset", REG_SEQ_CTRL, 32'h0, '1, 1'b0);
+    read_expect("TRIGA_CTRL reset", REG_TRIGA_CTRL, 32'h0000_0030, '1, 1'b0);
+    read_expect("TRIGA_VIOL_MASK reset", REG_TRIGA_VIOL_MASK, 32'h0000_01FF, '1, 1'b0);
+    // Read-back: all ones reads the field (upper bits 0), then random, then SEL.
+    foreach (reg_map[idx]) begin
+      if (!is_new_reg(reg_map[idx].addr)) continue;
+      field = reg_map[idx].field;
+      write_expect({"all ones ", reg_map[idx].name}, reg_map[idx].addr, '1, 4'hF, 1'b0);
+      read_expect({"all ones ", reg_map[idx].name}, reg_map[idx].addr, field, '1, 1'b0);
+      value = $urandom();
+      write_expect({"random ", reg_map[idx].name}, reg_map[idx].addr, value, 4'hF, 1'b0);
+      read_expect({"random ", reg_map[idx].name}, reg_map[idx].addr, value & field, '1, 1'b0);
+      /*verilator unroll_disable*/
+      for (int sel_code = 0; sel_code < 16; sel_code++) begin
+        sel = 4'(sel_code);
+        write_expect({"SEL base ", reg_map[idx].name}, reg_map[idx].addr, value, 4'hF, 1'b0);
+        write_expect({"SEL write ", reg_map[idx].name}, reg_map[idx].addr, ~value, sel, 1'b0);
+        read_expect($sformatf("SEL %0h %s", sel, reg_map[idx].name), reg_map[idx].addr,
+                    ((value & ~byte_mask(sel)) | (~value & byte_mask(sel))) & field, '1, 1'b0);
+      end
+      write_expect({"restore ", reg_map[idx].name}, reg_map[idx].addr, reg_map[idx].reset_value,
+                   4'hF, 1'b0);
+    end
+    // Decode into o_trig_cfg and o_post_cfg, from values known here.
+    write_expect("SEQ_CTRL", REG_SEQ_CTRL, 32'hABCD_0001, 4'hF, 1'b0);
+    write_expect("TRIGA_CTRL", REG_TRIGA_CTRL, 32'h0000_0015, 4'hF, 1'b0);
+    write_expect("TRIGA_ADDR_VAL", REG_TRIGA_ADDR_VAL, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    write_expect("TRIGA_ADDR_MASK", REG_TRIGA_ADDR_MASK, 32'h0000_0001, 4'hF, 1'b0);
+    write_expect("TRIGA_DATA_VAL", REG_TRIGA_DATA_VAL, 32'h1234_5678, 4'hF, 1'b0);
+    write_expect("TRIGA_DATA_MASK", REG_TRIGA_DATA_MASK, 32'hFF00_00FF, 4'hF, 1'b0);
+    write_expect("TRIGA_VIOL_MASK", REG_TRIGA_VIOL_MASK, 32'h0000_0102, 4'hF, 1'b0);
+    write_expect("POST_COUNT", REG_POST_COUNT, 32'hFFFF_7F01, 4'hF, 1'b0);
+    clocks(1);
+    checks++;
+    if (trig_cfg.seq_en !== 1'b1 || trig_cfg.window !== 16'hABCD ||
+        trig_cfg.stage_a.src_cycle !== 1'b1 || trig_cfg.stage_a.src_viol !== 1'b0 ||
+        trig_cfg.stage_a.src_trip !== 1'b1 || trig_cfg.stage_a.match.kind_rd !== 1'b1 ||
+        trig_cfg.stage_a.match.kind_wr !== 1'b0 ||
+        trig_cfg.stage_a.match.aval !== ADDR_W_MAX'(ADDR_FIELD) ||
+        trig_cfg.stage_a.match.amask !== ADDR_W_MAX'(1) ||
+        trig_cfg.stage_a.match.dval !== DATA_W_MAX'(32'h1234_5678 & DATA_FIELD) ||
+        trig_cfg.stage_a.match.dmask !== DATA_W_MAX'(32'hFF00_00FF & DATA_FIELD) ||
+        trig_cfg.stage_a.match.vmask !== 9'h102) begin
+      fail($sformatf("o_trig_cfg after the stage-A and SEQ_CTRL writes: 0x%h", trig_cfg));
+    end
+    check_value("o_post_cfg.en", 32'(post_cfg.en), 1);
+    check_value("o_post_cfg.count", 32'(post_cfg.count), 32'h7F);
+    // The release-1 fields are untouched by them.
+    checks++;
+    if (trig_cfg.src_cycle !== 1'b0 || trig_cfg.count !== 8'd1 || trig_cfg.match.vmask !== 9'h1FF)
+      fail($sformatf("o_trig_cfg release-1 fields changed: 0x%h", trig_cfg));
+    write_expect("SEQ_EN off, WINDOW kept", REG_SEQ_CTRL, 32'h0000_0000, 4'h1, 1'b0);
+    clocks(1);
+    check_value("o_trig_cfg.seq_en off", 32'(trig_cfg.seq_en), 0);
+    check_value("o_trig_cfg.window kept", 32'(trig_cfg.window), 32'hABCD);
+    write_expect("POST_COUNT ENABLE off", REG_POST_COUNT, 32'h0000_7F00, 4'hF, 1'b0);
+    clocks(1);
+    check_value("o_post_cfg.en off", 32'(post_cfg.en), 0);
+    check_value("o_post_cfg.count kept", 32'(post_cfg.count), 32'h7F);
+
+    // Locked while capturing: ERR and no effect.
+    set_capturing(1'b1);
+    clocks(1);
+    foreach (reg_map[idx]) begin
+      if (!is_new_reg(reg_map[idx].addr)) continue;
+      value = model_reg(reg_map[idx].addr);
+      write_expect({"locked while capturing ", reg_map[idx].name}, reg_map[idx].addr, ~value, 4'hF,
+                   1'b1);
+      read_expect({"locked value kept ", reg_map[idx].name}, reg_map[idx].addr, value, '1, 1'b0);
+    end
+    cb_s.cap_state <= CAP_POST;
+    clocks(1);
+    write_expect("locked in POST, POST_COUNT", REG_POST_COUNT, 32'h0000_0101, 4'hF, 1'b1);
+    write_expect("locked in POST, SEQ_CTRL", REG_SEQ_CTRL, 32'h0001_0001, 4'hF, 1'b1);
+    set_capturing(1'b0);
+    cb_s.cap_state <= CAP_DONE;
+    clocks(1);
+    write_expect("unlocked in DONE, POST_COUNT", REG_POST_COUNT, 32'h0000_0101, 4'hF, 1'b0);
+    read_expect("unlocked in DONE, POST_COUNT", REG_POST_COUNT, 32'h0000_0101, '1, 1'b0);
+
+    // STATUS.SEQ_ARMED follows i_seq_armed, the other STATUS bits unchanged.
+    /*verilator unroll_disable*/
+    for (int pass = 0; pass < 4; pass++) begin
+      cb_s.seq_armed <= pass[0];
+      cb_s.cap_state <= pass[1] ? CAP_PRE : CAP_DONE;
+      cb_s.capturing <= pass[1];
+      clocks(1);
+      read_expect($sformatf("STATUS.SEQ_ARMED %0d", pass[0]), REG_STATUS, {
+                  7'd0, pass[0], 8'(trig_index), 8'(held), 4'd0, triggered, cap_state}, '1, 1'b0);
+    end
+    // A change in the request clock shows; one in the ACK clock does not.
+    fork
+      bus_read(REG_STATUS, value, field[0]);
+      begin
+        cb_s.seq_armed <= 1'b1;
+        clocks(1);
+        cb_s.seq_armed <= 1'b0;
+      end
+    join
+    check_value("STATUS.SEQ_ARMED from the request clock", value[STATUS_SEQ_ARMED], 1);
+    check_value("STATUS bits 31:25", value[31:25], 0);
+    set_idle_inputs();
+    clocks(1);
+
+    // The map around the new registers: 0x06C and 0x08C-0x0FF answer ERR.
+    read_expect("0x06C read", 12'h06C, '0, '1, 1'b1);
+    write_expect("0x06C write", 12'h06C, '1, 4'hF, 1'b1);
+    /*verilator unroll_disable*/
+    for (int word = 12'h08C; word <= 12'h0FC; word += 4) begin
+      read_expect("0x08C-0x0FF read", 12'(word), '0, '1, 1'b1);
+      write_expect("0x08C-0x0FF write", 12'(word), '1, 4'hF, 1'b1);
+    end
+    // The lock in the ARM pulse clock, for each new register.
+    lock_expected.delete();
+    foreach (reg_map[idx]) lock_expected.push_back(model_reg(reg_map[idx].addr));
+    foreach (reg_map[idx]) begin
+      if (!is_new_reg(reg_map[idx].addr)) continue;
+      arm_lock_case("ARM", 32'(1 << CTRL_ARM), 4'hF, 1'b1, idx);
+      arm_lock_case("ARM", 32'(1 << CTRL_ARM), 4'hF, 1'b0, idx);
+      arm_lock_case("STOP", 32'(1 << CTRL_STOP), 4'hF, 1'b1, idx);
+    end
+  endtask
+
   // ---------------------------------------------------------------- random traffic
   logic side_random;
   logic capture_next;
@@ -1413,6 +1625,7 @@ module tb_regs
       // follows a capturing clock.
       cb_s.stat_valid <= capturing && capture_next && ($urandom_range(0, 2) == 0);
       cb_s.stat_viol  <= ($urandom_range(0, 1) == 0) ? viol_t'($urandom()) : '0;
+      if ($urandom_range(0, 6) == 0) cb_s.seq_armed <= !seq_armed;
     end
   end
 
@@ -1547,6 +1760,7 @@ module tb_regs
       "abort_b2b": test_abort_b2b();
       "guard_timing": test_guard_timing();
       "arm_lock": test_arm_lock();
+      "new_regs": test_new_regs();
       "random": test_random(ops);
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase

@@ -37,3 +37,9 @@ $(eval $(call regs_test,regs_config_max,regs_max,$(REGS_MAX_PARAMS),+test=config
 $(eval $(call regs_test,regs_reset_access_max,regs_max,$(REGS_MAX_PARAMS),+test=reset_access,16))
 $(eval $(call regs_test,regs_window_max,regs_max,$(REGS_MAX_PARAMS),+test=window,17))
 $(eval $(call regs_test,regs_random_max,regs_max,$(REGS_MAX_PARAMS),+test=random +ops=3000,18))
+
+# The sequence-trigger and post-count registers, STATUS.SEQ_ARMED, ID and the
+# map around them, at the three parameter sets.
+$(eval $(call regs_test,regs_new_regs,regs_default,,+test=new_regs,20))
+$(eval $(call regs_test,regs_new_regs_min,regs_min,$(REGS_MIN_PARAMS),+test=new_regs,21))
+$(eval $(call regs_test,regs_new_regs_max,regs_max,$(REGS_MAX_PARAMS),+test=new_regs,22))

@@ -63,3 +63,32 @@ trigger_random_d32_a16_BUILD  := trigger_d32_a16
 trigger_random_d32_a16_ARGS   := +test=random +episodes=800
 trigger_random_d32_a16_POST   := $(TRIGGER_POST)
 trigger_random_d32_a16_SEED   := 23
+
+# Byte-lane data compare (every lane set and mask class, reads with every
+# mask), the sequence trigger (directed cases with hand-computed firing clocks
+# and o_seq_armed windows, random episodes) and sequence mode off with random
+# stage-A settings, which must behave as release 1.
+# trigger_test NAME BUILD PARAMS ARGS SEED
+define trigger_test
+TESTS += $(1)
+$(1)_TOP    := tb_trigger
+$(1)_SRCS   := $(TRIGGER_SRCS)
+$(1)_BUILD  := $(2)
+$(1)_PARAMS := $(3)
+$(1)_ARGS   := $(4)
+$(1)_SEED   := $(5)
+$(1)_POST   := $(TRIGGER_POST)
+endef
+
+TRIGGER_P_d8_a1   := -GDATA_W=8 -GADDR_W=1
+TRIGGER_P_d16_a4  := -GDATA_W=16 -GADDR_W=4
+TRIGGER_P_d32_a16 := -GDATA_W=32 -GADDR_W=16
+
+$(eval $(call trigger_test,trigger_lanes_d8_a1,trigger_d8_a1,$(TRIGGER_P_d8_a1),+test=lanes,41))
+$(eval $(call trigger_test,trigger_lanes_d16_a4,trigger_d16_a4,$(TRIGGER_P_d16_a4),+test=lanes,42))
+$(eval $(call trigger_test,trigger_lanes_d32_a16,trigger_d32_a16,$(TRIGGER_P_d32_a16),+test=lanes,43))
+$(eval $(call trigger_test,trigger_seq_directed,trigger_d16_a4,$(TRIGGER_P_d16_a4),+test=seq,44))
+$(eval $(call trigger_test,trigger_seq_random,trigger_d16_a4,$(TRIGGER_P_d16_a4),+test=seq_random +episodes=1500,45))
+$(eval $(call trigger_test,trigger_seq_random_d8_a1,trigger_d8_a1,$(TRIGGER_P_d8_a1),+test=seq_random +episodes=800,46))
+$(eval $(call trigger_test,trigger_seq_random_d32_a16,trigger_d32_a16,$(TRIGGER_P_d32_a16),+test=seq_random +episodes=800,47))
+$(eval $(call trigger_test,trigger_seq_off,trigger_d16_a4,$(TRIGGER_P_d16_a4),+test=seq_off +episodes=1000,48))
