@@ -543,8 +543,12 @@ Rules, records of one clock taken in order (cycle, then trip):
   fires at any time, as in release 1.
 
 STATUS.SEQ_ARMED reads 1 while the window is open, from the clock after the A
-event to clock t_a + W. The sequencer registers are locked while capturing,
-like the other trigger registers.
+event to clock t_a + W, and 0 in any clock the stage takes no events (the ARM
+clock, the first clock after STOP, the clock after the trigger fires). A
+window closed that way never reopens without a new A event, and the count it
+held is not used again: the stage takes events again only after an ARM, which
+clears the count. The sequencer registers are locked while capturing, like
+the other trigger registers.
 
 FORCE and the mark
 ------------------
