@@ -24,14 +24,24 @@ package rt_top_env_pkg;
 
     typedef top_model#(DATA_W, ADDR_W, DEPTH, TS_W, TCNT_W) model_t;
 
-    virtual rt_host_if host;
-    virtual rt_wb_if   wb;
+    virtual hbus_host_if #(
+        .ADDR_W(16),
+        .DATA_W(32)
+    ) host;
+    virtual rt_target_if tgt;
+    virtual rt_wb_if wb;
     virtual rt_trip_if trp;
-    virtual rt_ctl_if  ctl;
+    virtual rt_ctl_if ctl;
 
-    function new(virtual rt_host_if host_vif, virtual rt_wb_if wb_vif, virtual rt_trip_if trip_vif,
+    function new(
+    virtual hbus_host_if #(
+        .ADDR_W(16),
+        .DATA_W(32)
+    ) host_vif,
+                 virtual rt_target_if tgt_vif, virtual rt_wb_if wb_vif, virtual rt_trip_if trip_vif,
                  virtual rt_ctl_if ctl_vif);
       host = host_vif;
+      tgt = tgt_vif;
       wb = wb_vif;
       trp = trip_vif;
       ctl = ctl_vif;
@@ -173,6 +183,55 @@ package rt_top_env_pkg;
       wr(A_PRE_DEPTH, pre);
     endtask
 
+    // Sequence mode and stage A (SEQ_CTRL, TRIGA_*); locked while capturing.
+    task seq_setup(input bit en, input int unsigned window, input logic [31:0] ta,
+                   input logic [31:0] amask, input logic [31:0] aval, input logic [31:0] dmask,
+                   input logic [31:0] dval, input logic [31:0] vmask);
+      wr(A_SEQ_CTRL, (32'(window) << SEQ_WINDOW_LSB) | (en ? SEQ_EN : 32'h0));
+      wr(A_TRIGA_CTRL, ta);
+      wr(A_TRIGA_ADDR_MASK, amask);
+      wr(A_TRIGA_ADDR_VAL, aval);
+      wr(A_TRIGA_DATA_MASK, dmask);
+      wr(A_TRIGA_DATA_VAL, dval);
+      wr(A_TRIGA_VIOL_MASK, vmask);
+    endtask
+
+    // Post-trigger stop count (POST_COUNT).
+    bit cur_post_en;
+    int unsigned cur_post_n;
+    task post_setup(input bit en, input int unsigned count);
+      wr(A_POST_COUNT, (32'(count) << POST_COUNT_LSB) | (en ? POST_EN : 32'h0));
+      cur_post_en = en;
+      cur_post_n  = count;
+    endtask
+
+    // Records kept after the trigger record (doc/spec.rst, Capture control):
+    // the room left, or with the stop count enabled the smaller of the two.
+    function int unsigned post_after(int unsigned pre);
+      int unsigned room = DEPTH - 1 - pre;
+      return (cur_post_en && cur_post_n < room) ? cur_post_n : room;
+    endfunction
+
+    // The target measurements run with sequence mode and the stop count off,
+    // then again with each on (+seq=1, +post=1).
+    bit tgt_seq;
+    bit tgt_post;
+    function string mode_str();
+      string seq_s = "off";
+      string post_s = "off";
+      if (tgt_seq) seq_s = "on";
+      if (tgt_post) post_s = $sformatf("on(%0d)", cur_post_n);
+      return {" seq=", seq_s, " post=", post_s};
+    endfunction
+
+    // Sequence mode for the targets: stage A on cycles at address 0, no
+    // window limit. The target cases run address i in cycle i, so cycle 0
+    // arms stage B; their trigger cycles never have address 0 (a stage-A
+    // record is not counted as a B event).
+    task seq_addr0_a();
+      seq_setup(1'b1, 0, TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR, AMASK, 0, 0, 0, 32'h1FF);
+    endtask
+
     task limits_setup(input int unsigned las, input int unsigned lcs, input int unsigned lst,
                       input int unsigned lhold, input int unsigned lto);
       wr(A_LIMIT_AS, las);
@@ -197,8 +256,32 @@ package rt_top_env_pkg;
       return c;
     endfunction
 
+    // One cycle of the host, with the target's wait states and read data.
+    // Checks the host model itself: it saw the target's wait states, and a
+    // read took the target's data at the end of its strobe.
+    task bus_cycle(input host_cycle c);
+      tgt.set_cycle(c.wait_w, c.data, c.t_st, c.data_jitter);
+      host.run_cycle(c);
+      if (!c.cs_only && c.t_st > 0) begin
+        chk(c.waits_seen == c.wait_w, $sformatf(
+            "host model: %0d wait states seen, the target gave %0d (%s)",
+            c.waits_seen,
+            c.wait_w,
+            c.sprint()
+            ));
+        if (!c.is_write)
+          chk((c.rdata & DMASK) == (c.data & DMASK), $sformatf(
+              "host model: read data %h, the target drove %h (%s)", c.rdata, c.data, c.sprint()));
+      end
+    endtask
+
+    // Clocks a cycle takes from the call to its finish sample.
+    function int unsigned cyc_len(host_cycle c);
+      return host.cycle_len(c, c.wait_w);
+    endfunction
+
     task run(input host_cycle cs[$]);
-      foreach (cs[i]) host.run_cycle(cs[i]);
+      foreach (cs[i]) bus_cycle(cs[i]);
     endtask
 
     // Idle bus long enough for every record in flight to reach the buffer.
@@ -286,17 +369,29 @@ package rt_top_env_pkg;
                      input string names[$], output trec_t all[$]);
       trec_t got[$];
       int unsigned first = 0;
+      int unsigned per_cycle = 1;
+      int unsigned chunk;
+      int unsigned longest = 0;
       all.delete();
+      // Records can be up to two cycle lengths apart (after a timeout); where
+      // that reaches 2^TS_W - 1 clocks (short timestamps at the largest
+      // limits) TS_WRAP markers come between them: leave room for them in the
+      // buffer and skip them when matching records to cycles. The scoreboard
+      // checks them against the model with the rest.
+      foreach (cyc[i]) if (cyc_len(cyc[i]) > longest) longest = cyc_len(cyc[i]);
+      if (2 * longest >= TSMAX) per_cycle = 2 + longest / TSMAX;
+      chunk = (DEPTH / per_cycle) & ~32'd1;
       while (first < cyc.size()) begin
         int unsigned n = cyc.size() - first;
-        if (n > DEPTH) n = DEPTH;
+        if (n > chunk) n = chunk;
         trig_setup(TC_KIND_RD | TC_KIND_WR | count_n(0), 0, 0, 0, 0, 32'h1FF, DEPTH - 1);
         arm();
-        for (int unsigned i = first; i < first + n; i++) host.run_cycle(cyc[i]);
+        for (int unsigned i = first; i < first + n; i++) bus_cycle(cyc[i]);
         settle();
         stop();
         settle();
         readout(tag, got);
+        for (int i = got.size() - 1; i >= 0; i--) if (got[i].kind == K_TS_WRAP) got.delete(i);
         chk(got.size() == n, $sformatf("%s: %0d records, expected %0d", tag, got.size(), n));
         foreach (got[i]) begin
           if (i < n) begin
@@ -313,12 +408,14 @@ package rt_top_env_pkg;
       limits_setup(1, 1, 3, 1, 64);
       wr(A_IRQ_ENABLE, 0);
       wr(A_IRQ_STATUS, 3);
+      seq_setup(1'b0, 0, TA_RESET, 0, 0, 0, 0, 32'h1FF);
+      post_setup(1'b0, 0);
     endtask
 
     // ------------------------------------------------------ directed tests
     task t_reset_values();
       $display("CASE reset_values: identification and reset values");
-      rd_expect(A_ID, 32'h5254_0100);
+      rd_expect(A_ID, 32'h5254_0200);
       rd_expect(A_CONFIG0, {8'(TS_W), 8'(ADDR_W), 8'(DATA_W), 8'(DEPTH)});
       rd_expect(A_CONFIG1, {8'd0, 8'd4, 8'(WCNT_W), 8'(TCNT_W)});
       rd_expect(A_CTRL, 0);
@@ -332,6 +429,14 @@ package rt_top_env_pkg;
       rd_expect(A_TRIG_DATA_MASK, 0);
       rd_expect(A_TRIG_VIOL_MASK, 32'h1FF);
       rd_expect(A_PRE_DEPTH, 0);
+      rd_expect(A_POST_COUNT, 0);
+      rd_expect(A_SEQ_CTRL, 0);
+      rd_expect(A_TRIGA_CTRL, 32'h0000_0030);
+      rd_expect(A_TRIGA_ADDR_VAL, 0);
+      rd_expect(A_TRIGA_ADDR_MASK, 0);
+      rd_expect(A_TRIGA_DATA_VAL, 0);
+      rd_expect(A_TRIGA_DATA_MASK, 0);
+      rd_expect(A_TRIGA_VIOL_MASK, 32'h1FF);
       rd_expect(A_LIMIT_AS, 1);
       rd_expect(A_LIMIT_CS, 1);
       rd_expect(A_LIMIT_ST, 3);
@@ -372,11 +477,11 @@ package rt_top_env_pkg;
           chk(got[i].mark == (first + i == trig_at), $sformatf(
               "nominal record %0d: mark %b", i, got[i].mark));
           // back to back, the stamping clocks are one cycle length apart
-          chk(got[i].delta == host.cycle_len(c), $sformatf(
+          chk(got[i].delta == cyc_len(c), $sformatf(
               "nominal record %0d: delta %0d, expected the cycle length %0d",
               i,
               got[i].delta,
-              host.cycle_len(
+              cyc_len(
                   c
               )
               ));
@@ -519,8 +624,8 @@ package rt_top_env_pkg;
 
     // Runs c so that its close sample is edge k.
     task run_closing_at(input host_cycle c, input longint unsigned k);
-      wait_until(k - host.cycle_len(c));
-      host.run_cycle(c);
+      wait_until(k - cyc_len(c));
+      bus_cycle(c);
     endtask
 
     // Each trigger source, N-th event, N = 0, same-clock ordering and FORCE.
@@ -665,7 +770,7 @@ package rt_top_env_pkg;
         if (prior != 0) run('{mk(1'b0, 2, uid(8))});
         run('{mk(1'b0, 1, uid(7))});
         @(posedge ctl.clk);
-        k = now() + host.cycle_len(c) + 2;
+        k = now() + cyc_len(c) + 2;
         fork
           run_closing_at(c, k);
           begin
@@ -703,7 +808,7 @@ package rt_top_env_pkg;
         arm();
         run('{mk(1'b0, 1, uid(11))});
         @(posedge ctl.clk);
-        k = now() + host.cycle_len(c) + 4 + ctrl_latency;
+        k = now() + cyc_len(c) + 4 + ctrl_latency;
         fork
           run_closing_at(c, k);
           begin
@@ -734,7 +839,7 @@ package rt_top_env_pkg;
         arm();
         run('{mk(1'b1, 1, uid(14))});
         @(posedge ctl.clk);
-        k = now() + host.cycle_len(c) + 4 + ctrl_latency;
+        k = now() + cyc_len(c) + 4 + ctrl_latency;
         fork
           run_closing_at(c, k);
           begin
@@ -780,7 +885,7 @@ package rt_top_env_pkg;
         // the marked record is written at the end of w = k + 4 (FIFO empty);
         // the event pulse is in w + 1 and sets IRQ_STATUS, shown from w + 2. A
         // clear acting in w + 1 loses to the set; one acting in w + 2 clears.
-        k = now() + host.cycle_len(c) + 2;
+        k = now() + cyc_len(c) + 2;
         fork
           run_closing_at(c, k);
           begin
@@ -812,6 +917,7 @@ package rt_top_env_pkg;
       trec_t got[$];
       int m;
       int unsigned exp_before = (prior < pre) ? prior : pre;
+      int unsigned exp_held = exp_before + 1 + post_after(pre);
       trig_setup(TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(1), 0, 0, DMASK, uid(prior),
                  32'h1FF, pre);
       for (int unsigned i = 0; i < prior + DEPTH + 2; i++) cyc.push_back(mk(i % 2 == 0, i, uid(i)));
@@ -823,8 +929,8 @@ package rt_top_env_pkg;
       m = find_mark(got);
       chk(m == int'(exp_before), $sformatf(
           "%s: trigger record at index %0d, expected %0d", tag, m, exp_before));
-      chk(got.size() == exp_before + DEPTH - pre, $sformatf(
-          "%s: %0d records held, expected %0d", tag, got.size(), exp_before + DEPTH - pre));
+      chk(got.size() == exp_held, $sformatf(
+          "%s: %0d records held, expected %0d", tag, got.size(), exp_held));
       // the records before the trigger are the cycles right before it
       foreach (got[i]) begin
         int idx = int'(prior) - m + int'(i);
@@ -832,11 +938,14 @@ package rt_top_env_pkg;
       end
       if (print_target)
         $display(
-            "TARGET pretrigger DEPTH=%0d DATA_W=%0d programmed=%0d before=%0d",
+            "TARGET pretrigger DEPTH=%0d DATA_W=%0d programmed=%0d before=%0d held=%0d/%0d%s",
             DEPTH,
             DATA_W,
             pre,
-            m
+            m,
+            got.size(),
+            exp_held,
+            mode_str()
         );
       chk(m == int'(pre) || prior < pre, $sformatf(
           "%s: %0d records before the trigger, programmed %0d", tag, m, pre));
@@ -1029,7 +1138,7 @@ package rt_top_env_pkg;
       c = mk(1'b0, 3, uid(4));
       c.wait_w = 40;
       fork
-        host.run_cycle(c);
+        bus_cycle(c);
         begin
           clocks(10);
           do_reset(2);
@@ -1058,9 +1167,10 @@ package rt_top_env_pkg;
           begin
             // read strobe with wait states; samples s+1 to s+6 carry the old
             // address, s+7 on the new one, then three ready strobe clocks
-            repeat (6) host.drive(1'b0, 1'b0, '1, 1'b1, addr_old, data);
-            repeat (6) host.drive(1'b0, 1'b0, '1, 1'b1, addr_new, data);
-            repeat (3) host.drive(1'b0, 1'b0, '1, 1'b0, addr_new, data);
+            tgt.set_cycle(12, data, 3, 1'b0);
+            repeat (6) host.drive(1'b0, 1'b0, '1, addr_old, data, 1'b0);
+            repeat (6) host.drive(1'b0, 1'b0, '1, addr_new, data, 1'b0);
+            repeat (3) host.drive(1'b0, 1'b0, '1, addr_new, data, 1'b0);
             host.held_addr = addr_new;
             host.idle(1);
           end
@@ -1102,12 +1212,12 @@ package rt_top_env_pkg;
       logic [31:0] v;
       logic [11:0] holes[$] = '{
           12'h00C,
-          12'h03C,
           12'h054,
           12'h058,
           12'h05C,
           12'h06C,
-          12'h070,
+          12'h08C,
+          12'h090,
           12'h0F0,
           12'h0FC
       };
@@ -1133,7 +1243,15 @@ package rt_top_env_pkg;
           A_LIMIT_CS,
           A_LIMIT_ST,
           A_LIMIT_HOLD,
-          A_LIMIT_TIMEOUT
+          A_LIMIT_TIMEOUT,
+          A_POST_COUNT,
+          A_SEQ_CTRL,
+          A_TRIGA_CTRL,
+          A_TRIGA_ADDR_VAL,
+          A_TRIGA_ADDR_MASK,
+          A_TRIGA_DATA_VAL,
+          A_TRIGA_DATA_MASK,
+          A_TRIGA_VIOL_MASK
       };
       logic [31:0] fields[$];
       trec_t got[$];
@@ -1171,7 +1289,15 @@ package rt_top_env_pkg;
           32'(TMAX),
           32'(TMAX),
           32'(TMAX),
-          32'(WMAX)
+          32'(WMAX),
+          32'h0000_FF01,
+          32'hFFFF_0001,
+          32'h0000_0037,
+          AMASK,
+          AMASK,
+          DMASK,
+          DMASK,
+          32'h1FF
       };
       foreach (locked[i]) begin
         wr(locked[i], 32'hFFFF_FFFF);
@@ -1179,6 +1305,10 @@ package rt_top_env_pkg;
         wr(locked[i], 32'h0000_0000);
         rd_expect(locked[i], 0);
       end
+      // back to the reset values of the registers with a nonzero one
+      wr(A_TRIG_VIOL_MASK, 32'h1FF);
+      wr(A_TRIGA_CTRL, 32'h30);
+      wr(A_TRIGA_VIOL_MASK, 32'h1FF);
       wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
       rd_expect(A_IRQ_ENABLE, 3);
       wr(A_IRQ_ENABLE, 0);
@@ -1350,7 +1480,7 @@ package rt_top_env_pkg;
         arm();
         run('{mk(1'b1, 1, uid(21)), mk(1'b0, 2, uid(22))});
         @(posedge ctl.clk);
-        k = now() + host.cycle_len(c) + 4 + ctrl_latency;
+        k = now() + cyc_len(c) + 4 + ctrl_latency;
         fork
           run_closing_at(c, k);
           begin
@@ -1446,7 +1576,7 @@ package rt_top_env_pkg;
         // the address-2 cycle closes in sample k and would fire at its trigger
         // stage k + 2, the ARM clock a; the trip event reaches the stage in
         // a + 1 (first sampled at k - 1) and is the first event of the new capture
-        k = now() + host.cycle_len(c) + 4 + ctrl_latency;
+        k = now() + cyc_len(c) + 4 + ctrl_latency;
         a = k + 2;
         fork
           run_closing_at(c, k);
@@ -1480,6 +1610,449 @@ package rt_top_env_pkg;
       end
     endtask
 
+    // ------------------------------------------------------ byte lanes
+    // The data compare by byte lane (doc/spec.rst, Trigger): every mask
+    // pattern over the lanes against every set of written lanes, with the
+    // carried lanes matching or one masked bit off, and the lanes not written
+    // showing random data or the very value compared; reads with a matching
+    // and a missing lane. Each case is one capture: the cycle under test,
+    // then a read that always matches; the mark says which one fired.
+    function logic [7:0] lane_of(logic [31:0] v, int unsigned lane);
+      return v[8*lane+:8];
+    endfunction
+
+    task byte_lane_case(input string tag, input host_cycle c, input logic [31:0] dmask,
+                        input logic [31:0] dval, input bit exp_hit, ref int unsigned n_hit,
+                        ref int unsigned n_miss);
+      trec_t got[$];
+      host_cycle sentinel = mk(1'b0, 2, dval & DMASK);
+      wr(A_TRIG_DATA_MASK, dmask);
+      wr(A_TRIG_DATA_VAL, dval);
+      arm();
+      run('{c, sentinel});
+      settle();
+      stop();
+      settle();
+      readout(tag, got);
+      chk(got.size() == 2 && find_mark(got) == (exp_hit ? 0 : 1), $sformatf(
+          "%s: %s with dmask %h dval %h: marked record %0d of %0d, expected %0d (%s)",
+          tag,
+          c.sprint(),
+          dmask,
+          dval,
+          find_mark(
+              got
+          ),
+          got.size(),
+          exp_hit ? 0 : 1,
+          exp_hit ? "match" : "miss"
+          ));
+      if (exp_hit) n_hit++;
+      else n_miss++;
+    endtask
+
+    task t_byte_lane();
+      int unsigned n_hit = 0;
+      int unsigned n_miss = 0;
+      defaults();
+      $display("CASE byte_lane: data compare by byte lane, %0d lane(s)", LANES);
+      trig_setup(TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(1), 0, 0, 0, 0, 0, 1);
+      for (int unsigned mset = 1; mset < (1 << LANES); mset++) begin
+        for (int unsigned lset = 0; lset <= (1 << LANES); lset++) begin
+          // lset 1 .. 2^LANES-1: a write of those lanes; 2^LANES: a read
+          for (int unsigned variant = 0; variant < 3; variant++) begin
+            bit is_read = lset == (1 << LANES);
+            logic [3:0] carried = is_read ? LMASK : 4'(lset);
+            logic [31:0] dmask = 0;
+            logic [31:0] dval = $urandom & DMASK;
+            logic [31:0] data = 0;
+            bit exp_hit;
+            int unsigned off_lane = LANES;
+            host_cycle c;
+            if (lset == 0) continue;
+            // variant 0: carried lanes match, idle lanes random; 1: carried
+            // lanes match, idle lanes show the compared value; 2: one masked
+            // bit off on a carried lane
+            for (int unsigned l = 0; l < LANES; l++) begin
+              logic [7:0] m = mset[l] ? 8'($urandom_range(1, 255)) : 8'h00;
+              logic [7:0] dv = lane_of(dval, l);
+              logic [7:0] lane_data;
+              dmask[8*l+:8] = m;
+              if (carried[l]) lane_data = (dv & m) | (8'($urandom) & ~m);
+              else if (variant == 1) lane_data = dv;
+              else lane_data = 8'($urandom);
+              data[8*l+:8] = lane_data;
+              if (variant == 2 && carried[l] && m != 0 && off_lane == LANES) off_lane = l;
+            end
+            if (variant == 2) begin
+              logic [7:0] m;
+              if (off_lane == LANES) continue;
+              m = dmask[8*off_lane+:8];
+              // flip the lowest masked bit of that lane
+              data[8*off_lane+:8] = data[8*off_lane+:8] ^ (m & ~(m - 8'd1));
+            end
+            exp_hit = ((mset & ~carried) == 0) && variant != 2;
+            c = mk(!is_read, 1, data);
+            if (!is_read) c.lanes = carried;
+            byte_lane_case(
+                $sformatf("byte_lane m%0h %s%0h v%0d", mset, is_read ? "rd" : "wr", carried, variant
+                ), c, dmask, dval, exp_hit, n_hit, n_miss);
+          end
+        end
+      end
+      $display("byte_lane: %0d lane(s), %0d matches and %0d misses checked", LANES, n_hit, n_miss);
+      chk(n_hit > 0 && n_miss > 0, "byte_lane: no match or no miss ran");
+      trig_setup(TC_KIND_RD | TC_KIND_WR, 0, 0, 0, 0, 32'h1FF, 0);
+    endtask
+
+    // -------------------------------------------------- sequence trigger
+    // Stage B on reads at address 2, stage A on writes at address 1 unless a
+    // case says otherwise (addresses 2 and 1 differ at ADDR_W 1 too).
+    localparam logic [31:0] B_READ2 = TC_SRC_CYCLE | TC_KIND_RD;
+    localparam logic [31:0] A_WRITE1 = TC_SRC_CYCLE | TC_KIND_WR;
+
+    task seq_std(input int unsigned n, input int unsigned window);
+      trig_setup(B_READ2 | count_n(n), AMASK, 2, 0, 0, 0, 8);
+      seq_setup(1'b1, window, A_WRITE1, AMASK, 1, 0, 0, 0);
+    endtask
+
+    function host_cycle a_cyc(int unsigned i);
+      return mk(1'b1, 1, uid(i));
+    endfunction
+
+    function host_cycle b_cyc(int unsigned i);
+      return mk(1'b0, 2, uid(i));
+    endfunction
+
+    // Ends the capture if still running and reads it back.
+    task seq_finish(input string tag, output trec_t got[$]);
+      settle();
+      if (mdl.capturing()) stop();
+      settle();
+      readout(tag, got);
+    endtask
+
+    task seq_expect_mark(input string tag, input trec_t got[$], input int exp_mark,
+                         input int unsigned exp_n);
+      chk(find_mark(got) == exp_mark && got.size() == exp_n, $sformatf(
+          "%s: marked record %0d of %0d, expected %0d of %0d",
+          tag,
+          find_mark(
+              got
+          ),
+          got.size(),
+          exp_mark,
+          exp_n
+          ));
+    endtask
+
+    // STATUS.SEQ_ARMED read now, against a value from the case's own timing.
+    task seq_armed_expect(input string tag, input bit exp);
+      logic [31:0] st;
+      rd(A_STATUS, st);
+      chk(st[ST_SEQ_ARMED] == exp, $sformatf(
+          "%s: STATUS.SEQ_ARMED %b, expected %b", tag, st[ST_SEQ_ARMED], exp));
+    endtask
+
+    // A, then B closing `distance` clocks after A (trigger-stage clocks differ
+    // by the same), with window W.
+    task seq_window_case(input string tag, input int unsigned window, input int unsigned distance,
+                         input bit exp_fire);
+      trec_t got[$];
+      host_cycle a = a_cyc(1);
+      host_cycle b = b_cyc(2);
+      longint unsigned k;
+      $display("CASE %s: A, then B %0d clocks later, WINDOW %0d", tag, distance, window);
+      seq_std(1, window);
+      arm();
+      run('{mk(1'b0, 3, uid(0))});
+      seq_armed_expect(tag, 1'b0);
+      @(posedge ctl.clk);
+      k = now() + cyc_len(a) + 2;
+      run_closing_at(a, k);
+      // A at the trigger stage in k + 2; the window is open from k + 3
+      if (distance >= 16) begin
+        clocks(3);
+        seq_armed_expect(tag, 1'b1);
+      end
+      run_closing_at(b, k + distance);
+      seq_finish(tag, got);
+      seq_expect_mark(tag, got, exp_fire ? 2 : -1, 3);
+      if (!exp_fire) chk(mdl.cstate == S_STOPPED, $sformatf("%s: trigger fired", tag));
+    endtask
+
+    task t_seq();
+      trec_t got[$];
+      longint unsigned k;
+      defaults();
+      seq_window_case("seq_inside", 20, 19, 1'b1);
+      seq_window_case("seq_edge", 20, 20, 1'b1);
+      seq_window_case("seq_past", 20, 21, 1'b0);
+      seq_window_case("seq_edge_short", 8, 8, 1'b1);
+      seq_window_case("seq_past_short", 8, 9, 1'b0);
+
+      $display("CASE seq_expired_status: SEQ_ARMED clears when the window expires");
+      seq_std(1, 12);
+      arm();
+      run('{a_cyc(1)});
+      clocks(20);
+      seq_armed_expect("seq_expired_status", 1'b0);
+      seq_finish("seq_expired_status", got);
+      seq_expect_mark("seq_expired_status", got, -1, 1);
+
+      $display("CASE seq_b_first: B before any A is not counted");
+      seq_std(1, 0);
+      arm();
+      run('{b_cyc(1), b_cyc(2), a_cyc(3), b_cyc(4), b_cyc(5)});
+      seq_finish("seq_b_first", got);
+      seq_expect_mark("seq_b_first", got, 3, 5);
+
+      $display("CASE seq_a_repeat: a second A restarts the window from its own clock");
+      seq_std(1, 20);
+      arm();
+      @(posedge ctl.clk);
+      k = now() + cyc_len(a_cyc(1)) + 2;
+      run_closing_at(a_cyc(1), k);
+      run_closing_at(a_cyc(2), k + 15);
+      // 33 clocks after the first A, 18 after the second
+      run_closing_at(b_cyc(3), k + 33);
+      seq_finish("seq_a_repeat", got);
+      seq_expect_mark("seq_a_repeat", got, 2, 3);
+
+      $display("CASE seq_a_repeat_late: without the second A, B 33 clocks later is outside");
+      seq_std(1, 20);
+      arm();
+      @(posedge ctl.clk);
+      k = now() + cyc_len(a_cyc(1)) + 2;
+      run_closing_at(a_cyc(1), k);
+      run_closing_at(mk(1'b0, 3, uid(2)), k + 15);
+      run_closing_at(b_cyc(3), k + 33);
+      seq_finish("seq_a_repeat_late", got);
+      seq_expect_mark("seq_a_repeat_late", got, -1, 3);
+
+      $display("CASE seq_n2_window: N = 2, both B events in one window");
+      seq_std(2, 40);
+      arm();
+      @(posedge ctl.clk);
+      k = now() + cyc_len(a_cyc(1)) + 2;
+      run_closing_at(a_cyc(1), k);
+      run_closing_at(b_cyc(2), k + 10);
+      run_closing_at(b_cyc(3), k + 20);
+      run_closing_at(b_cyc(4), k + 30);
+      seq_finish("seq_n2_window", got);
+      seq_expect_mark("seq_n2_window", got, 2, 4);
+
+      $display("CASE seq_n2_expiry: N = 2, the count is cleared when the window expires");
+      seq_std(2, 20);
+      arm();
+      @(posedge ctl.clk);
+      k = now() + cyc_len(a_cyc(1)) + 2;
+      run_closing_at(a_cyc(1), k);
+      run_closing_at(b_cyc(2), k + 10);  // count 1
+      // expiry in k + 21; A again in k + 30
+      run_closing_at(a_cyc(3), k + 30);
+      run_closing_at(b_cyc(4), k + 40);  // count 1 again
+      run_closing_at(b_cyc(5), k + 48);  // count 2: fires
+      seq_finish("seq_n2_expiry", got);
+      seq_expect_mark("seq_n2_expiry", got, 4, 5);
+
+      $display("CASE seq_n2_rearm: N = 2, a new A inside the window keeps the count");
+      seq_std(2, 20);
+      arm();
+      @(posedge ctl.clk);
+      k = now() + cyc_len(a_cyc(1)) + 2;
+      run_closing_at(a_cyc(1), k);
+      run_closing_at(b_cyc(2), k + 10);  // count 1
+      run_closing_at(a_cyc(3), k + 18);  // window from k + 18
+      run_closing_at(b_cyc(4), k + 34);  // count 2 inside the new window
+      seq_finish("seq_n2_rearm", got);
+      seq_expect_mark("seq_n2_rearm", got, 3, 4);
+
+      $display("CASE seq_window0: WINDOW 0, B 400 clocks after A");
+      seq_std(1, 0);
+      arm();
+      run('{a_cyc(1)});
+      clocks(200);
+      seq_armed_expect("seq_window0", 1'b1);
+      clocks(200);
+      run('{b_cyc(2)});
+      seq_finish("seq_window0", got);
+      // a short timestamp (TS_W 8) puts TS_WRAP markers in the idle stretch
+      for (int i = got.size() - 1; i >= 0; i--) if (got[i].kind == K_TS_WRAP) got.delete(i);
+      seq_expect_mark("seq_window0", got, 1, 2);
+      seq_armed_expect("seq_window0 after the trigger", 1'b0);
+
+      $display("CASE seq_a_and_b: a record matching both stages arms only, however often");
+      trig_setup(TC_SRC_CYCLE | TC_KIND_WR | count_n(1), AMASK, 2, 0, 0, 0, 8);
+      seq_setup(1'b1, 0, TC_SRC_CYCLE | TC_KIND_WR, AMASK, 2, DMASK, uid(1), 0);
+      arm();
+      run('{mk(1'b1, 2, uid(1)), mk(1'b1, 2, uid(1)), mk(1'b1, 2, uid(2)), mk(1'b1, 2, uid(3))});
+      seq_finish("seq_a_and_b", got);
+      seq_expect_mark("seq_a_and_b", got, 2, 4);
+
+      $display("CASE seq_trip_a: an overcurrent trip as A, a write to the drive as B");
+      trig_setup(TC_SRC_CYCLE | TC_KIND_WR | count_n(1), AMASK, 2, 0, 0, 0, 8);
+      seq_setup(1'b1, 30, TC_SRC_TRIP, 0, 0, 0, 0, 0);
+      arm();
+      run('{mk(1'b1, 2, uid(1))});  // before the trip: not counted
+      @(posedge ctl.clk);
+      trp.pulse(1, 3);
+      @(posedge ctl.clk);
+      // trip event at the trigger stage in p + 4; the write closes 16 later
+      run_closing_at(mk(1'b1, 2, uid(2)), trp.last_first_edge + 14);
+      seq_finish("seq_trip_a", got);
+      seq_expect_mark("seq_trip_a", got, 2, 3);
+      if (got.size() == 3) chk(got[1].kind == K_TRIP, "seq_trip_a: record 1 is not the trip");
+
+      $display("CASE seq_trip_a_late: the write 31 clocks after the trip is outside WINDOW 30");
+      arm();
+      @(posedge ctl.clk);
+      trp.pulse(1, 3);
+      @(posedge ctl.clk);
+      run_closing_at(mk(1'b1, 2, uid(2)), trp.last_first_edge + 33);
+      seq_finish("seq_trip_a_late", got);
+      seq_expect_mark("seq_trip_a_late", got, -1, 2);
+
+      $display("CASE seq_viol_a: a violation as A");
+      trig_setup(B_READ2 | count_n(1), AMASK, 2, 0, 0, 0, 8);
+      seq_setup(1'b1, 0, TC_SRC_VIOL, 0, 0, 0, 0, 32'(1 << V_SHORT_ST));
+      begin
+        host_cycle short_st = mk(1'b0, 1, uid(2));
+        host_cycle short_hold = mk(1'b1, 1, uid(3));
+        short_st.t_st = 2;
+        short_hold.t_hold = 0;  // SHORT_HOLD: not in stage A's mask
+        arm();
+        run('{b_cyc(1), short_hold, b_cyc(4), short_st, b_cyc(5)});
+      end
+      seq_finish("seq_viol_a", got);
+      seq_expect_mark("seq_viol_a", got, 4, 5);
+
+      for (int unsigned order = 0; order < 2; order++) begin
+        host_cycle c = mk(1'b1, 2, uid(9));
+        string tag = (order == 0) ? "seq_same_clock_a_cycle" : "seq_same_clock_a_trip";
+        $display(
+            "CASE %s: cycle and trip records in one clock, %s", tag,
+            (order == 0) ? "A the cycle, B the trip: the trip counts" : "A the trip, B the cycle: the cycle is taken first and does not count");
+        if (order == 0) begin
+          trig_setup(TC_SRC_TRIP | count_n(1), 0, 0, 0, 0, 0, 8);
+          seq_setup(1'b1, 0, TC_SRC_CYCLE | TC_KIND_WR, AMASK, 2, 0, 0, 0);
+        end else begin
+          trig_setup(TC_SRC_CYCLE | TC_KIND_WR | count_n(1), AMASK, 2, 0, 0, 0, 8);
+          seq_setup(1'b1, 0, TC_SRC_TRIP, 0, 0, 0, 0, 0);
+        end
+        arm();
+        run('{mk(1'b0, 1, uid(7))});
+        @(posedge ctl.clk);
+        k = now() + cyc_len(c) + 2;
+        fork
+          run_closing_at(c, k);
+          begin
+            wait_until(k - 3);
+            trp.pulse(1, 3);
+          end
+        join
+        run('{mk(1'b1, 2, uid(6))});
+        seq_finish(tag, got);
+        if (got.size() == 4) begin
+          chk(got[1].kind == K_WRITE && got[2].kind == K_TRIP && got[2].delta == 0, $sformatf(
+              "%s: records 1, 2 are %s / %s", tag, rec_str(got[1]), rec_str(got[2])));
+          seq_expect_mark(tag, got, (order == 0) ? 2 : 3, 4);
+        end else fail($sformatf("%s: %0d records, expected 4", tag, got.size()));
+      end
+
+      $display("CASE seq_off: SEQ_EN 0 ignores stage A (release-1 behaviour)");
+      trig_setup(B_READ2 | count_n(1), AMASK, 2, 0, 0, 0, 8);
+      seq_setup(1'b0, 5, A_WRITE1, AMASK, 1, 0, 0, 0);
+      arm();
+      run('{mk(1'b0, 3, uid(1)), b_cyc(2), a_cyc(3)});
+      seq_finish("seq_off", got);
+      seq_expect_mark("seq_off", got, 1, 3);
+
+      $display("CASE seq_locked: SEQ_CTRL and TRIGA_* refused while capturing");
+      seq_std(1, 20);
+      arm();
+      wr(A_SEQ_CTRL, 0, 4'hF, 1'b1);
+      wr(A_TRIGA_CTRL, 0, 4'hF, 1'b1);
+      wr(A_TRIGA_ADDR_VAL, 0, 4'hF, 1'b1);
+      rd_expect(A_SEQ_CTRL, (32'd20 << SEQ_WINDOW_LSB) | SEQ_EN);
+      rd_expect(A_TRIGA_ADDR_VAL, 1 & AMASK);
+      stop();
+      settle();
+      defaults();
+    endtask
+
+    // ------------------------------------------- post-trigger stop count
+    task post_case(input string tag, input int unsigned pre, input int unsigned prior,
+                   input int unsigned count);
+      logic [31:0] v;
+      post_setup(1'b1, count);
+      $display("CASE %s: POST_COUNT %0d, PRE_DEPTH %0d, %0d cycles before the trigger", tag, count,
+               pre, prior);
+      wr(A_IRQ_STATUS, 3);
+      pretrigger_case(tag, pre, prior, 1'b0);
+      rd(A_IRQ_STATUS, v);
+      chk(v[1] == 1'b1, $sformatf("%s: IRQ_STATUS.DONE not set", tag));
+    endtask
+
+    task t_post();
+      trec_t got[$];
+      int unsigned pre = DEPTH / 2;
+      int unsigned room = DEPTH - 1 - pre;
+      int unsigned counts[4] = '{0, 1, room / 2, room + 3};
+      string names[4] = '{"0", "1", "mid", "above_room"};
+      string hist[2] = '{"full", "short"};
+      defaults();
+      wr(A_IRQ_ENABLE, 3);
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned i = 0; i < 4; i++) begin
+          // full history (more cycles before the trigger than PRE_DEPTH) or short
+          post_case($sformatf("post_%s_%s", names[i], hist[h]), pre, (h == 0) ? DEPTH + 5 : pre / 2,
+                    counts[i]);
+        end
+      end
+      post_case("post_pre0_1", 0, 3, 1);
+      post_case("post_premax_5", DEPTH - 1, DEPTH + 2, 5);
+
+      $display("CASE post_disabled: ENABLE 0 with COUNT 2 keeps the room left");
+      post_setup(1'b0, 2);
+      pretrigger_case("post_disabled", pre, DEPTH + 1, 1'b0);
+
+      $display("CASE post_stop: STOP before the count is reached");
+      post_setup(1'b1, 10);
+      trig_setup(TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(1), 0, 0, DMASK, uid(6), 32'h1FF,
+                 4);
+      arm();
+      for (int unsigned i = 0; i < 10; i++) bus_cycle(mk(i % 2 == 0, i, uid(i)));
+      settle();
+      chk(mdl.cstate == S_POST, "post_stop: not in POST after 3 records past the trigger");
+      stop();
+      settle();
+      readout("post_stop", got);
+      seq_expect_mark("post_stop", got, 4, 8);
+      chk(mdl.cstate == S_STOPPED, "post_stop: not STOPPED");
+
+      $display("CASE post_rearm: ARM during POST restarts with the count");
+      arm();
+      for (int unsigned i = 0; i < 9; i++) bus_cycle(mk(i % 2 == 0, i, uid(i)));
+      settle();
+      chk(mdl.cstate == S_POST, "post_rearm: not in POST");
+      arm();
+      for (int unsigned i = 0; i < 30; i++) bus_cycle(mk(i % 2 == 0, i, uid(i)));
+      settle();
+      chk(mdl.cstate == S_DONE, "post_rearm: not DONE after the count");
+      readout("post_rearm", got);
+      seq_expect_mark("post_rearm", got, 4, 15);
+      if (got.size() == 15) chk(got[0].data == (uid(2) & DMASK), "post_rearm: wrong first record");
+
+      $display("CASE post_locked: POST_COUNT refused while capturing");
+      arm();
+      wr(A_POST_COUNT, 0, 4'hF, 1'b1);
+      rd_expect(A_POST_COUNT, (32'd10 << POST_COUNT_LSB) | POST_EN);
+      stop();
+      settle();
+      defaults();
+    endtask
+
     // ----------------------------------------------------------- targets
     // (1) no record lost with back-to-back nominal cycles around a trigger.
     task target_no_loss();
@@ -1491,6 +2064,7 @@ package rt_top_env_pkg;
       int unsigned first = trig_at - pre;
       int unsigned lost = 0;
       int unsigned j = 0;
+      int unsigned exp_held = pre + 1 + post_after(pre);
       trig_setup(TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(1), 0, 0, DMASK, uid(trig_at),
                  32'h1FF, pre);
       limits_setup(1, 1, 3, 1, 64);
@@ -1499,8 +2073,9 @@ package rt_top_env_pkg;
       run(cyc);
       settle();
       readout("no_record_lost", got);
-      // every cycle from trig_at - pre to trig_at + DEPTH - 1 - pre must be held, in order
-      for (int unsigned i = first; i < first + DEPTH; i++) begin
+      // every cycle from trig_at - pre to the last one kept after the trigger
+      // must be held, in order
+      for (int unsigned i = first; i < first + exp_held; i++) begin
         host_cycle c = cyc[i];
         if (j < got.size() && got[j].data == (c.data & DMASK) && got[j].addr == (c.addr & AMASK) &&
             got[j].kind == (c.is_write ? K_WRITE : K_READ) && got[j].viol == 0) begin
@@ -1509,15 +2084,16 @@ package rt_top_env_pkg;
           lost++;
         end
       end
-      $display("TARGET no_record_lost DEPTH=%0d DATA_W=%0d lost=%0d", DEPTH, DATA_W, lost);
-      chk(lost == 0 && got.size() == DEPTH, $sformatf(
-          "no_record_lost: %0d lost, %0d held", lost, got.size()));
+      $display("TARGET no_record_lost DEPTH=%0d DATA_W=%0d lost=%0d held=%0d/%0d%s", DEPTH, DATA_W,
+               lost, got.size(), exp_held, mode_str());
+      chk(lost == 0 && got.size() == exp_held, $sformatf(
+          "no_record_lost: %0d lost, %0d held, expected %0d", lost, got.size(), exp_held));
     endtask
 
     // (3) every phase one clock under its limit flagged, none at the limit.
     task limits_case(input string tag, input int unsigned las, input int unsigned lcs,
                      input int unsigned lst, input int unsigned lhold, input int unsigned lto,
-                     input bit print_target);
+                     input bit print_target, input string set_name = "", input string to_note = "");
       host_cycle cyc[$];
       logic [8:0] exp[$];
       string names[$];
@@ -1584,14 +2160,18 @@ package rt_top_env_pkg;
       for (int unsigned p = 0; p < 5; p++) begin
         if (print_target)
           $display(
-              "TARGET limits DEPTH=%0d DATA_W=%0d phase=%s limit=%0d under_flagged=%0d/%0d at_limit_flagged=%0d",
+              "TARGET limits DEPTH=%0d DATA_W=%0d phase=%s limit=%0d under_flagged=%0d/%0d at_limit_flagged=%0d/%0d set=%s%s%s",
               DEPTH,
               DATA_W,
               pname[p],
               lims[p],
               n_under_flag[p],
               n_under[p],
-              n_at_flag[p]
+              n_at_flag[p],
+              n_at[p],
+              set_name,
+              mode_str(),
+              (p == 4) ? to_note : ""
           );
         chk(n_under[p] > 0 && n_under_flag[p] == n_under[p] && n_at[p] > 0 && n_at_flag[p] == 0,
             $sformatf(
@@ -1635,13 +2215,35 @@ package rt_top_env_pkg;
       end
     endtask
 
-    task t_target();
-      defaults();
+    // The three targets at one setting of sequence mode and the stop count.
+    task target_round();
       target_no_loss();
       pretrigger_case("target_pre_0", 0, DEPTH + 3, 1'b1);
       pretrigger_case("target_pre_mid", DEPTH / 2, DEPTH + 3, 1'b1);
       pretrigger_case("target_pre_max", DEPTH - 1, DEPTH + 3, 1'b1);
-      limits_case("target_limits", 2, 2, 4, 2, 5, 1'b1);
+      limits_case("target_limits", 2, 2, 4, 2, 5, 1'b1, "mid");
+      // the requirements' defaults: one clock under the address and
+      // chip-select limits is no setup clock at all
+      limits_case("target_limits_default", 1, 1, 3, 1, 64, 1'b1, "default");
+      // the largest phase limits; the timeout limit one below its largest
+      // value, the largest that can flag (at 2^WCNT_W - 1 the wait run
+      // saturates and never exceeds it)
+      limits_case("target_limits_largest", TMAX, TMAX, TMAX, TMAX, WMAX - 1, 1'b1, "largest",
+                  $sformatf(
+                  " (timeout limit 2^WCNT_W-2=%0d, the largest that can flag: the wait run saturates at 2^WCNT_W-1=%0d)",
+                  WMAX - 1,
+                  WMAX
+                  ));
+    endtask
+
+    task t_target();
+      tgt_seq  = $test$plusargs("seq");
+      tgt_post = $test$plusargs("post");
+      defaults();
+      if (tgt_seq) seq_addr0_a();
+      if (tgt_post) post_setup(1'b1, DEPTH / 4);
+      $display("CASE target:%s", mode_str());
+      target_round();
     endtask
 
     // ------------------------------------------------------------- sigrok
@@ -1779,10 +2381,10 @@ package rt_top_env_pkg;
             c2.chained = 1'b1;
             c2.cs_only = 1'b0;
             c2.f_no_cs = 1'b0;
-            host.run_cycle(c);
-            host.run_cycle(c2);
+            bus_cycle(c);
+            bus_cycle(c2);
           end else begin
-            host.run_cycle(c);
+            bus_cycle(c);
           end
         end
       end
@@ -1847,6 +2449,46 @@ package rt_top_env_pkg;
       return v & mask;
     endfunction
 
+    // A data mask of a few bits, or of whole byte lanes, so that partial
+    // writes meet masks on lanes they did not carry.
+    function logic [31:0] rand_dmask();
+      logic [31:0] m = 0;
+      if ($urandom_range(0, 2) != 0) return sparse(DMASK);
+      for (int unsigned l = 0; l < LANES; l++) if ($urandom_range(0, 1) != 0) m[8*l+:8] = 8'hFF;
+      return m;
+    endfunction
+
+    // Sequence mode with a random stage A and window, and the post-trigger
+    // stop count, each on part of the time.
+    task rand_seq_post();
+      logic [31:0] ta = 0;
+      int unsigned window;
+      int unsigned count;
+      if ($urandom_range(0, 1)) ta |= TC_SRC_CYCLE;
+      if ($urandom_range(0, 2) == 0) ta |= TC_SRC_VIOL;
+      if ($urandom_range(0, 2) == 0) ta |= TC_SRC_TRIP;
+      if ($urandom_range(0, 3) != 0) ta |= TC_KIND_RD;
+      if ($urandom_range(0, 3) != 0) ta |= TC_KIND_WR;
+      case ($urandom_range(
+          0, 4
+      ))
+        0: window = 0;
+        1, 2: window = $urandom_range(1, 40);
+        3: window = $urandom_range(41, 600);
+        default: window = $urandom_range(0, 65535);
+      endcase
+      seq_setup($urandom_range(0, 4) < 2, window, ta, sparse(AMASK), $urandom, rand_dmask(),
+                $urandom, ($urandom_range(0, 1) != 0) ? 32'h1FF : sparse(32'h1FF));
+      case ($urandom_range(
+          0, 3
+      ))
+        0: count = 0;
+        1: count = 1;
+        default: count = $urandom_range(0, (DEPTH + 8 > 255) ? 255 : DEPTH + 8);
+      endcase
+      post_setup($urandom_range(0, 2) == 0, count);
+    endtask
+
     task rand_config();
       logic [31:0] tc = 0;
       int unsigned n;
@@ -1882,8 +2524,9 @@ package rt_top_env_pkg;
         1: pre = DEPTH - 1;
         default: pre = $urandom_range(0, DEPTH - 1);
       endcase
-      trig_setup(tc, sparse(AMASK), $urandom, sparse(DMASK), $urandom, ($urandom_range(0, 1
+      trig_setup(tc, sparse(AMASK), $urandom, rand_dmask(), $urandom, ($urandom_range(0, 1
                  ) != 0) ? 32'h1FF : sparse(32'h1FF), pre);
+      rand_seq_post();
       limits_setup($urandom_range(0, 2), $urandom_range(0, 2), $urandom_range(0, 4), $urandom_range(
                    0, 2), lto);
       wr(A_IRQ_ENABLE, $urandom_range(0, 3));
@@ -1900,7 +2543,11 @@ package rt_top_env_pkg;
           A_PRE_DEPTH,
           A_LIMIT_AS,
           A_LIMIT_TIMEOUT,
-          A_TRIG_VIOL_MASK
+          A_TRIG_VIOL_MASK,
+          A_POST_COUNT,
+          A_SEQ_CTRL,
+          A_TRIGA_CTRL,
+          A_TRIGA_DATA_MASK
       };
       bit seen;
       if (r < 5) force_trigger();
@@ -2010,6 +2657,10 @@ package rt_top_env_pkg;
           mdl.cov_viol[5], mdl.cov_viol[6], mdl.cov_viol[7], mdl.cov_viol[8]);
       $display("random: %0d STOP, %0d reset, %0d arm", n_stops, n_resets, n_arms);
       $display(
+          "random: sequencer arms %0d, B counted %0d, B outside a window %0d, expiries %0d, trip B after an A cycle of its clock %0d; captures ended by POST_COUNT %0d",
+          mdl.cov_seq_arm, mdl.cov_seq_b_in, mdl.cov_seq_b_out, mdl.cov_seq_expire,
+          mdl.cov_seq_same_clock, mdl.cov_post_short);
+      $display(
           "random: ARM clocks with a record at the trigger stage %0d, in the clock after %0d, records flushed %0d, wrap suppressed %0d",
           mdl.cov_arm_stage, mdl.cov_arm_next, mdl.cov_arm_flush, mdl.cov_arm_wrap);
     endtask
@@ -2026,9 +2677,9 @@ package rt_top_env_pkg;
       in.cs_n = host.cs_n;
       in.rd_n = host.rd_n;
       in.wr_n = host.wr_n | ~LMASK;
-      in.rdy_n = host.rdy_n;
+      in.rdy_n = tgt.rdy_n;
       in.addr = host.addr;
-      in.data = host.data;
+      in.data = host.i_data;
       in.trip = trp.trip;
       in.cyc = wb.cyc;
       in.stb = wb.stb;
@@ -2093,6 +2744,7 @@ package rt_top_env_pkg;
     task run_test(string name);
       test_name = name;
       host.lanes_n = LANES;
+      tgt.lanes_n = LANES;
       case (test_name)
         "nominal": t_nominal();
         "viol_each": t_viol_each();
@@ -2112,6 +2764,9 @@ package rt_top_env_pkg;
         "target": t_target();
         "sigrok": t_sigrok();
         "random": t_random();
+        "byte_lane": t_byte_lane();
+        "seq": t_seq();
+        "post": t_post();
         "directed": begin
           t_nominal();
           t_viol_each();
@@ -2126,6 +2781,9 @@ package rt_top_env_pkg;
           t_stop_pre();
           t_rearm();
           t_limits();
+          t_byte_lane();
+          t_seq();
+          t_post();
         end
         default: fail($sformatf("unknown test %s", test_name));
       endcase

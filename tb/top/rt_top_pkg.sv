@@ -1,8 +1,9 @@
 // Top-level bench of ribbon_trace: register map and record view taken from
-// doc/spec.rst, the host-cycle description with its timing knobs and fault
-// injections, the ready model and the clock-exact reference model.
+// doc/spec.rst, the host cycle (the shared host model's cycle with the
+// target's wait states), the ready model and the clock-exact reference model.
 package rt_top_pkg;
   /* verilator tracing_off */
+  import hbus_host_pkg::*;
 
   // Register byte offsets (doc/spec.rst, Registers).
   localparam logic [11:0] A_ID = 12'h000;
@@ -19,6 +20,7 @@ package rt_top_pkg;
   localparam logic [11:0] A_TRIG_DATA_MASK = 12'h030;
   localparam logic [11:0] A_TRIG_VIOL_MASK = 12'h034;
   localparam logic [11:0] A_PRE_DEPTH = 12'h038;
+  localparam logic [11:0] A_POST_COUNT = 12'h03C;
   localparam logic [11:0] A_LIMIT_AS = 12'h040;
   localparam logic [11:0] A_LIMIT_CS = 12'h044;
   localparam logic [11:0] A_LIMIT_ST = 12'h048;
@@ -27,10 +29,17 @@ package rt_top_pkg;
   localparam logic [11:0] A_STAT_CYCLES = 12'h060;
   localparam logic [11:0] A_STAT_VIOL_CYCLES = 12'h064;
   localparam logic [11:0] A_STAT_VIOL_OR = 12'h068;
+  localparam logic [11:0] A_SEQ_CTRL = 12'h070;
+  localparam logic [11:0] A_TRIGA_CTRL = 12'h074;
+  localparam logic [11:0] A_TRIGA_ADDR_VAL = 12'h078;
+  localparam logic [11:0] A_TRIGA_ADDR_MASK = 12'h07C;
+  localparam logic [11:0] A_TRIGA_DATA_VAL = 12'h080;
+  localparam logic [11:0] A_TRIGA_DATA_MASK = 12'h084;
+  localparam logic [11:0] A_TRIGA_VIOL_MASK = 12'h088;
   localparam logic [11:0] A_WINDOW = 12'h800;
   localparam logic [11:0] A_REG_END = 12'h100;
 
-  localparam logic [31:0] ID_VALUE = 32'h5254_0100;
+  localparam logic [31:0] ID_VALUE = 32'h5254_0200;  // "RT", release 2.0
   localparam int unsigned FIFO_ENTRIES = 4;
   localparam int unsigned WCNT_FLOOR = 7;
 
@@ -46,6 +55,16 @@ package rt_top_pkg;
   localparam int unsigned TC_COUNT_LSB = 8;
   localparam logic [31:0] TC_FIELDS = 32'h0000_FF37;
   localparam logic [31:0] TC_RESET = 32'h0000_0130;
+  // Stage A (TRIGA_CTRL), SEQ_CTRL, POST_COUNT and STATUS.SEQ_ARMED.
+  localparam logic [31:0] TA_FIELDS = 32'h0000_0037;
+  localparam logic [31:0] TA_RESET = 32'h0000_0030;
+  localparam logic [31:0] SEQ_EN = 32'h1;
+  localparam int unsigned SEQ_WINDOW_LSB = 16;
+  localparam logic [31:0] SEQ_FIELDS = 32'hFFFF_0001;
+  localparam logic [31:0] POST_EN = 32'h1;
+  localparam int unsigned POST_COUNT_LSB = 8;
+  localparam logic [31:0] POST_FIELDS = 32'h0000_FF01;
+  localparam int unsigned ST_SEQ_ARMED = 24;
   localparam logic [31:0] IRQ_TRIGGERED = 32'h1;
   localparam logic [31:0] IRQ_DONE = 32'h2;
 
@@ -144,86 +163,18 @@ package rt_top_pkg;
     return rec;
   endfunction
 
-  // One host-bus cycle as the KS8695PX host-bus BFM (state machine ibcsm)
-  // runs it: idle gap, address setup, chip-select setup, strobe, hold,
-  // finish; each phase length is a knob, plus the structural faults.
-  class host_cycle;
-    bit                 is_write;
-    bit                 cs_only;  // chip select without any strobe
-    logic        [15:0] addr;
-    logic        [31:0] data;
-    logic        [ 3:0] lanes;  // write lanes that take part
-    int unsigned        gap;  // idle clocks before address setup (the BFM idle state)
-    int unsigned        t_as;  // address_setup_time
-    int unsigned        t_cs;  // chip_select_setup_time
-    int unsigned        t_st;  // oe_we_active_time, ready clocks only
-    int unsigned        t_hold;  // chip_select_hold_time
-    int unsigned        wait_w;  // ready high for the first wait_w strobe clocks
-    bit                 chained;  // strobe right after the previous hold, chip select held
-    bit                 data_jitter;  // data settles only in the last strobe clock
-    bit                 f_no_cs;  // strobe without chip select
-    bit                 f_rw_both;  // read and write strobes together
-    int                 f_cs_drop_at;  // strobe clock where chip select goes inactive, -1 none
-    int unsigned        f_cs_drop_len;  // clocks chip select stays inactive; 0: to the end
-    int                 f_lane_short;  // write lane whose strobe ends early, -1 none
-    int unsigned        f_lane_cut;  // clocks that lane ends early
-    bit                 skip_finish;  // the next cycle is chained onto this one
+  // One host-bus cycle of the shared host model, with the target's wait
+  // states for its strobe (the ready driver of the bench plays them).
+  class host_cycle extends hbus_cycle;
+    int unsigned wait_w;  // ready high for the first wait_w strobe clocks
 
     function new();
-      is_write = 1'b0;
-      cs_only = 1'b0;
-      addr = '0;
-      data = '0;
-      lanes = 4'hF;
-      gap = 1;
-      t_as = 1;
-      t_cs = 1;
-      t_st = 3;
-      t_hold = 0;
+      super.new();
       wait_w = 0;
-      chained = 1'b0;
-      data_jitter = 1'b0;
-      f_no_cs = 1'b0;
-      f_rw_both = 1'b0;
-      f_cs_drop_at = -1;
-      f_cs_drop_len = 0;
-      f_lane_short = -1;
-      f_lane_cut = 0;
-      skip_finish = 1'b0;
     endfunction
 
-    // The BFM's nominal read (7 clocks back to back) or write (8 clocks).
-    function void nominal(bit write, logic [15:0] address, logic [31:0] value);
-      is_write = write;
-      addr = address;
-      data = value;
-      t_hold = write ? 1 : 0;
-    endfunction
-
-    function string sprint();
-      return $sformatf(
-          "%s a=%h d=%h lanes=%h gap=%0d as=%0d cs=%0d st=%0d hold=%0d wait=%0d%s%s%s%s%s%s",
-          cs_only ? "CS_ONLY" : (is_write ? "WRITE" : "READ"),
-          addr,
-          data,
-          lanes,
-          gap,
-          t_as,
-          t_cs,
-          t_st,
-          t_hold,
-          wait_w,
-          chained ? " chained" : "",
-          f_no_cs ? " no_cs" : "",
-          f_rw_both ? " rw_both" : "",
-          f_cs_drop_at >= 0 ? $sformatf(
-              " cs_drop@%0d/%0d", f_cs_drop_at, f_cs_drop_len
-          ) : "",
-          f_lane_short >= 0 ? $sformatf(
-              " lane%0d-%0d", f_lane_short, f_lane_cut
-          ) : "",
-          data_jitter ? " jitter" : ""
-      );
+    virtual function string sprint();
+      return $sformatf("%s wait=%0d", super.sprint(), wait_w);
     endfunction
   endclass
 
@@ -338,6 +289,10 @@ package rt_top_pkg;
     // Trigger and stamper.
     bit fired;
     int unsigned ev_count;
+    // Sequencer: a stage-A event seen (window open unless it expired) and
+    // the trigger-stage clock of the last one.
+    bit seq_open;
+    longint unsigned seq_t_a;
     bit src_valid[3];
     trec_t src_rec[3];
     bit trig_r;
@@ -370,6 +325,14 @@ package rt_top_pkg;
     logic [31:0] dmask;
     logic [31:0] vmask;
     logic [31:0] pre_depth;
+    logic [31:0] post_count;
+    logic [31:0] seq_ctrl;
+    logic [31:0] ta_ctrl;
+    logic [31:0] ta_aval;
+    logic [31:0] ta_amask;
+    logic [31:0] ta_dval;
+    logic [31:0] ta_dmask;
+    logic [31:0] ta_vmask;
     logic [31:0] l_as;
     logic [31:0] l_cs;
     logic [31:0] l_st;
@@ -421,6 +384,14 @@ package rt_top_pkg;
     int unsigned cov_arm_next;
     int unsigned cov_arm_flush;
     int unsigned cov_arm_wrap;
+    // Sequencer events: stage-A arms, B events counted in a window, B events
+    // outside one, expiries, a trip B after an A cycle record of its clock.
+    int unsigned cov_seq_arm;
+    int unsigned cov_seq_b_in;
+    int unsigned cov_seq_b_out;
+    int unsigned cov_seq_expire;
+    int unsigned cov_seq_same_clock;
+    int unsigned cov_post_short;  // captures ended by the post count before the room ran out
     bit arm_prev;  // the previous clock was an ARM clock
     bit rst_sample;  // the sample of this clock was taken in reset
 
@@ -439,6 +410,12 @@ package rt_top_pkg;
       cov_arm_next = 0;
       cov_arm_flush = 0;
       cov_arm_wrap = 0;
+      cov_seq_arm = 0;
+      cov_seq_b_in = 0;
+      cov_seq_b_out = 0;
+      cov_seq_expire = 0;
+      cov_seq_same_clock = 0;
+      cov_post_short = 0;
       arm_prev = 1'b0;
       reset_state();
       valid = 1'b0;
@@ -461,8 +438,20 @@ package rt_top_pkg;
       endcase
     endfunction
 
+    function int unsigned seq_window();
+      return int'(seq_ctrl[SEQ_WINDOW_LSB+:16]);
+    endfunction
+
+    // STATUS.SEQ_ARMED in this clock: the window is open from the clock
+    // after the A event to t_a + W, and closed whenever the trigger stage
+    // takes no events (outside capture, the ARM clock, after the trigger).
+    function bit seq_armed();
+      return (seq_ctrl & SEQ_EN) != 0 && capturing() && !arm_p && !fired && seq_open &&
+          (seq_window() == 0 || clk <= seq_t_a + seq_window());
+    endfunction
+
     function logic [31:0] status_word();
-      return {8'd0, 8'(trig_index), 8'(status_held()), 4'd0, triggered, cstate};
+      return {7'd0, seq_armed(), 8'(trig_index), 8'(status_held()), 4'd0, triggered, cstate};
     endfunction
 
     // Expected records held, oldest first.
@@ -492,6 +481,8 @@ package rt_top_pkg;
       ck_valid = 1'b0;
       fired = 1'b0;
       ev_count = 0;
+      seq_open = 1'b0;
+      seq_t_a = 0;
       foreach (src_valid[i]) src_valid[i] = 1'b0;
       trig_r = 1'b0;
       ts = 1;
@@ -516,6 +507,14 @@ package rt_top_pkg;
       dmask = '0;
       vmask = 32'h1FF;
       pre_depth = '0;
+      post_count = '0;
+      seq_ctrl = '0;
+      ta_ctrl = TA_RESET;
+      ta_aval = '0;
+      ta_amask = '0;
+      ta_dval = '0;
+      ta_dmask = '0;
+      ta_vmask = 32'h1FF;
       l_as = 1;
       l_cs = 1;
       l_st = 3;
@@ -558,6 +557,14 @@ package rt_top_pkg;
           A_TRIG_DATA_MASK: rdata = dmask;
           A_TRIG_VIOL_MASK: rdata = vmask;
           A_PRE_DEPTH: rdata = pre_depth;
+          A_POST_COUNT: rdata = post_count;
+          A_SEQ_CTRL: rdata = seq_ctrl;
+          A_TRIGA_CTRL: rdata = ta_ctrl;
+          A_TRIGA_ADDR_VAL: rdata = ta_aval;
+          A_TRIGA_ADDR_MASK: rdata = ta_amask;
+          A_TRIGA_DATA_VAL: rdata = ta_dval;
+          A_TRIGA_DATA_MASK: rdata = ta_dmask;
+          A_TRIGA_VIOL_MASK: rdata = ta_vmask;
           A_LIMIT_AS: rdata = l_as;
           A_LIMIT_CS: rdata = l_cs;
           A_LIMIT_ST: rdata = l_st;
@@ -572,8 +579,9 @@ package rt_top_pkg;
           case (byte_adr)
             A_CTRL, A_IRQ_STATUS, A_IRQ_ENABLE: ;
             A_TRIG_CTRL, A_TRIG_ADDR_VAL, A_TRIG_ADDR_MASK, A_TRIG_DATA_VAL, A_TRIG_DATA_MASK,
-                A_TRIG_VIOL_MASK, A_PRE_DEPTH, A_LIMIT_AS, A_LIMIT_CS, A_LIMIT_ST, A_LIMIT_HOLD,
-                A_LIMIT_TIMEOUT:
+                A_TRIG_VIOL_MASK, A_PRE_DEPTH, A_POST_COUNT, A_LIMIT_AS, A_LIMIT_CS, A_LIMIT_ST,
+                A_LIMIT_HOLD, A_LIMIT_TIMEOUT, A_SEQ_CTRL, A_TRIGA_CTRL, A_TRIGA_ADDR_VAL,
+                A_TRIGA_ADDR_MASK, A_TRIGA_DATA_VAL, A_TRIGA_DATA_MASK, A_TRIGA_VIOL_MASK:
             // refused while capturing and in the ARM pulse clock, where it
             // would commit in the first capturing clock
             if (capturing() || arm_p)
@@ -613,6 +621,14 @@ package rt_top_pkg;
         A_TRIG_DATA_MASK: dmask = merge(dmask, value, sel, DMASK);
         A_TRIG_VIOL_MASK: vmask = merge(vmask, value, sel, 32'h1FF);
         A_PRE_DEPTH: pre_depth = merge(pre_depth, value, sel, PMASK32);
+        A_POST_COUNT: post_count = merge(post_count, value, sel, POST_FIELDS);
+        A_SEQ_CTRL: seq_ctrl = merge(seq_ctrl, value, sel, SEQ_FIELDS);
+        A_TRIGA_CTRL: ta_ctrl = merge(ta_ctrl, value, sel, TA_FIELDS);
+        A_TRIGA_ADDR_VAL: ta_aval = merge(ta_aval, value, sel, 32'(AMASK));
+        A_TRIGA_ADDR_MASK: ta_amask = merge(ta_amask, value, sel, 32'(AMASK));
+        A_TRIGA_DATA_VAL: ta_dval = merge(ta_dval, value, sel, DMASK);
+        A_TRIGA_DATA_MASK: ta_dmask = merge(ta_dmask, value, sel, DMASK);
+        A_TRIGA_VIOL_MASK: ta_vmask = merge(ta_vmask, value, sel, 32'h1FF);
         A_LIMIT_AS: l_as = merge(l_as, value, sel, TMASK32);
         A_LIMIT_CS: l_cs = merge(l_cs, value, sel, TMASK32);
         A_LIMIT_ST: l_st = merge(l_st, value, sel, TMASK32);
@@ -768,15 +784,73 @@ package rt_top_pkg;
       return rec;
     endfunction
 
+    // Data compare by byte lane: a lane with mask bits passes only if the
+    // cycle carried it and its masked bits equal the value.
+    function bit data_hit(trec_t rec, logic [31:0] val, logic [31:0] mask);
+      for (int i = 0; i < LANES; i++) begin
+        logic [7:0] m = mask[8*i+:8];
+        if (m != 0 && !(rec.be[i] && ((rec.data[8*i+:8] & m) == (val[8*i+:8] & m)))) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // One comparator set: kinds, address, data.
+    function bit set_hit(trec_t rec, logic [31:0] ctrl, logic [31:0] av, logic [31:0] am,
+                         logic [31:0] dv, logic [31:0] dm);
+      bit kind_ok = (rec.kind == K_READ && (ctrl & TC_KIND_RD) != 0) ||
+          (rec.kind == K_WRITE && (ctrl & TC_KIND_WR) != 0);
+      return kind_ok && ((rec.addr & am[15:0]) == (av[15:0] & am[15:0])) && data_hit(rec, dv, dm);
+    endfunction
+
     function bit cycle_hit(trec_t rec);
-      bit kind_ok = (rec.kind == K_READ && (trig_ctrl & TC_KIND_RD) != 0) ||
-          (rec.kind == K_WRITE && (trig_ctrl & TC_KIND_WR) != 0);
-      return kind_ok && ((rec.addr & amask[15:0]) == (aval[15:0] & amask[15:0])) &&
-          ((rec.data & dmask) == (dval & dmask));
+      return set_hit(rec, trig_ctrl, aval, amask, dval, dmask);
     endfunction
 
     function bit viol_hit(trec_t rec);
       return (rec.viol & vmask[8:0]) != 0;
+    endfunction
+
+    // Events of stage B (TRIG_*) and stage A (TRIGA_*) for a cycle record.
+    function bit b_cycle_event(trec_t rec);
+      return ((trig_ctrl & TC_SRC_CYCLE) != 0 && cycle_hit(rec)) ||
+          ((trig_ctrl & TC_SRC_VIOL) != 0 && viol_hit(rec));
+    endfunction
+
+    function bit a_cycle_event(trec_t rec);
+      return ((ta_ctrl & TC_SRC_CYCLE) != 0 &&
+              set_hit(rec, ta_ctrl, ta_aval, ta_amask, ta_dval, ta_dmask)) ||
+          ((ta_ctrl & TC_SRC_VIOL) != 0 && (rec.viol & ta_vmask[8:0]) != 0);
+    endfunction
+
+    // One record at the trigger stage in a clock that takes events: returns
+    // whether it fires. With sequence mode on, a stage-A event arms (or
+    // re-arms) the window and is not counted; a stage-B event counts only
+    // while the window is open.
+    function bit take_event(bit a_ev, bit b_ev, bit same_clock_a);
+      int unsigned n_req = trig_ctrl[TC_COUNT_LSB+:8];
+      if (fired) return 1'b0;
+      if ((seq_ctrl & SEQ_EN) == 0) begin
+        if (!b_ev) return 1'b0;
+      end else if (a_ev) begin
+        seq_open = 1'b1;
+        seq_t_a  = clk;
+        cov_seq_arm++;
+        return 1'b0;
+      end else if (!b_ev) begin
+        return 1'b0;
+      end else if (!seq_open) begin
+        cov_seq_b_out++;
+        return 1'b0;
+      end else begin
+        cov_seq_b_in++;
+        if (same_clock_a) cov_seq_same_clock++;
+      end
+      ev_count++;
+      if (n_req != 0 && ev_count == n_req) begin
+        fired = 1'b1;
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // ------------------------------------------------------------------ step
@@ -794,7 +868,6 @@ package rt_top_pkg;
       bit nv[3];
       trec_t nrec[3];
       bit fire;
-      int unsigned n_req;
       bit close;
       dacc_t closed;
 
@@ -869,8 +942,12 @@ package rt_top_pkg;
             trig_index = pre_held;
             held = pre_held + 1;
             post_cnt = DEPTH - 1 - pre_depth;
+            if ((post_count & POST_EN) != 0 && post_count[POST_COUNT_LSB+:8] < post_cnt) begin
+              post_cnt = post_count[POST_COUNT_LSB+:8];
+              cov_post_short++;
+            end
             triggered = 1'b1;
-            evt_trig = 1'b1;
+            evt_trig  = 1'b1;
             if (post_cnt == 0) begin
               cstate   = S_DONE;
               evt_done = 1'b1;
@@ -949,26 +1026,28 @@ package rt_top_pkg;
       // Records at the stage in the ARM clock belong to the old capture and
       // are dropped; the new capture starts with the stage of the next clock.
       foreach (nv[i]) nv[i] = 1'b0;
-      fire  = 1'b0;
-      n_req = trig_ctrl[TC_COUNT_LSB+:8];
+      fire = 1'b0;
       if (arm_p && cap && (ck_valid || tr_q2)) cov_arm_stage++;
       if (arm_prev && (ck_valid || tr_q2)) cov_arm_next++;
       arm_prev = arm_p;
+      // The sequencer waits for A whenever the stage takes no events; in a
+      // clock that takes them the window expires at t_a + W + 1, before the
+      // records of that clock, and the count is cleared.
+      if (!cap || arm_p || fired) begin
+        seq_open = 1'b0;
+      end else if (seq_open && seq_window() != 0 && clk > seq_t_a + seq_window()) begin
+        seq_open = 1'b0;
+        ev_count = 0;
+        cov_seq_expire++;
+      end
       if (cap && !arm_p) begin
+        bit a_cycle = 1'b0;
         if (ck_valid) begin
           trec_t rec = ck_rec;
-          bit event_hit = ((trig_ctrl & TC_SRC_CYCLE) != 0 && cycle_hit(
-              rec
-          )) || ((trig_ctrl & TC_SRC_VIOL) != 0 && viol_hit(
-              rec
-          ));
-          if (event_hit && !fired) begin
-            ev_count++;
-            if (n_req != 0 && ev_count == n_req) begin
-              rec.mark = 1'b1;
-              fire = 1'b1;
-              fired = 1'b1;
-            end
+          a_cycle = !fired && a_cycle_event(rec);
+          if (take_event(a_cycle, b_cycle_event(rec), 1'b0)) begin
+            rec.mark = 1'b1;
+            fire = 1'b1;
           end
           nv[0]   = 1'b1;
           nrec[0] = rec;
@@ -976,13 +1055,11 @@ package rt_top_pkg;
         if (tr_q2) begin
           trec_t rec = '0;
           rec.kind = K_TRIP;
-          if ((trig_ctrl & TC_SRC_TRIP) != 0 && !fired) begin
-            ev_count++;
-            if (n_req != 0 && ev_count == n_req) begin
-              rec.mark = 1'b1;
-              fire = 1'b1;
-              fired = 1'b1;
-            end
+          if (take_event(
+                  (ta_ctrl & TC_SRC_TRIP) != 0, (trig_ctrl & TC_SRC_TRIP) != 0, a_cycle
+              )) begin
+            rec.mark = 1'b1;
+            fire = 1'b1;
           end
           nv[1]   = 1'b1;
           nrec[1] = rec;
@@ -1000,6 +1077,7 @@ package rt_top_pkg;
       if (arm_p) begin
         ev_count = 0;
         fired = 1'b0;
+        seq_open = 1'b0;
       end
       for (int s = 0; s < 3; s++) begin
         src_valid[s] = nv[s];

@@ -1,6 +1,7 @@
 // Top-level self-checking bench of ribbon_trace: clock, reset, the DUT with
-// its host-bus, i_trip and Wishbone drivers and protocol checker; the test
-// environment steps the reference model every clock and runs +test=NAME.
+// the shared host model, the target's ready and read-data drivers, the i_trip
+// and Wishbone drivers and protocol checker; the test environment steps the
+// reference model every clock and runs +test=NAME.
 module tb_top
 /* verilator tracing_off */
 #(
@@ -22,11 +23,32 @@ module tb_top
   initial clk = 1'b0;
   always #(HALF) clk = ~clk;
 
-  rt_host_if host (.i_clk(clk));
+  // The data pins: the host drives them for a write, the target for a read.
+  logic [31:0] bus_data;
+  logic bus_rdy_n;
+
+  hbus_host_if #(
+      .ADDR_W(16),
+      .DATA_W(32)
+  ) host (
+      .i_clk  (clk),
+      .i_rdy_n(bus_rdy_n),
+      .i_data (bus_data)
+  );
+  rt_target_if tgt (
+      .i_clk (clk),
+      .i_cs_n(host.cs_n),
+      .i_rd_n(host.rd_n),
+      .i_wr_n(host.wr_n)
+  );
+  assign bus_rdy_n = tgt.rdy_n;
+  assign bus_data  = host.data_oe ? host.data : tgt.rdata;
   rt_trip_if trp (.i_clk(clk));
   rt_wb_if wb (.clk(clk));
   rt_ctl_if ctl (.clk(clk));
 
+  // A synthesized netlist has no parameters: its test defines RT_GATE_LEVEL.
+`ifndef RT_GATE_LEVEL
   ribbon_trace #(
       .DATA_W(DATA_W),
       .ADDR_W(ADDR_W),
@@ -39,9 +61,9 @@ module tb_top
       .i_bus_cs_n (host.cs_n),
       .i_bus_rd_n (host.rd_n),
       .i_bus_wr_n (host.wr_n[LANES-1:0]),
-      .i_bus_rdy_n(host.rdy_n),
+      .i_bus_rdy_n(bus_rdy_n),
       .i_bus_addr (host.addr[ADDR_W-1:0]),
-      .i_bus_data (host.data[DATA_W-1:0]),
+      .i_bus_data (bus_data[DATA_W-1:0]),
       .i_trip     (trp.trip),
       .i_wb_cyc   (wb.cyc),
       .i_wb_stb   (wb.stb),
@@ -55,6 +77,30 @@ module tb_top
       .o_irq      (ctl.irq),
       .o_trig     (ctl.trig)
   );
+`else
+  ribbon_trace dut (
+      .i_clk      (clk),
+      .i_rst_n    (ctl.rst_n),
+      .i_bus_cs_n (host.cs_n),
+      .i_bus_rd_n (host.rd_n),
+      .i_bus_wr_n (host.wr_n[LANES-1:0]),
+      .i_bus_rdy_n(bus_rdy_n),
+      .i_bus_addr (host.addr[ADDR_W-1:0]),
+      .i_bus_data (bus_data[DATA_W-1:0]),
+      .i_trip     (trp.trip),
+      .i_wb_cyc   (wb.cyc),
+      .i_wb_stb   (wb.stb),
+      .i_wb_we    (wb.we),
+      .i_wb_adr   (wb.adr),
+      .i_wb_sel   (wb.sel),
+      .i_wb_dat   (wb.dat_w),
+      .o_wb_dat   (wb.dat_r),
+      .o_wb_ack   (wb.ack),
+      .o_wb_err   (wb.err),
+      .o_irq      (ctl.irq),
+      .o_trig     (ctl.trig)
+  );
+`endif
 
   rt_wb_checker u_wb_checker (
       .i_clk  (clk),
@@ -72,7 +118,7 @@ module tb_top
 
   // Only the pins for sigrok are traced (NAME_TRACE builds).
   logic [31:0] probe_data;
-  assign probe_data = (DATA_W == 32) ? host.data : (host.data & ((32'h1 << DATA_W) - 1));
+  assign probe_data = (DATA_W == 32) ? bus_data : (bus_data & ((32'h1 << DATA_W) - 1));
   /* verilator tracing_on */
   rt_pin_probe u_probe (
       .sg_wr0_n(host.wr_n[0]),
@@ -131,7 +177,7 @@ module tb_top
     host.park();
     wb.wb_idle();
     ctl.rst_n = 1'b0;
-    env = new(host, wb, trp, ctl);
+    env = new(host, tgt, wb, trp, ctl);
     void'($value$plusargs("test=%s", name));
     if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     repeat (4) @(posedge clk);

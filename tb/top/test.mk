@@ -1,9 +1,11 @@
 # Top-level bench of ribbon_trace: directed cases, random rounds on fixed
 # seeds and the target measurements, on nine builds (DEPTH 16 / 64 / 128 x
 # DATA_W 8 / 16 / 32); the default build is traced for the sigrok check.
-TOP_SRCS := tb/top/rt_top_trace.vlt tb/common/rt_wb_if.sv tb/common/rt_wb_checker.sv tb/top/rt_top_pkg.sv \
-            tb/top/rt_ctl_if.sv tb/top/rt_host_if.sv tb/top/rt_trip_if.sv \
+TOP_SRCS := tb/top/rt_top_trace.vlt tb/common/rt_wb_if.sv tb/common/rt_wb_checker.sv \
+            tb/common/hbus_host_pkg.sv tb/common/hbus_host_if.sv tb/top/rt_top_pkg.sv \
+            tb/top/rt_ctl_if.sv tb/top/rt_target_if.sv tb/top/rt_trip_if.sv \
             tb/top/rt_top_env_pkg.sv tb/top/rt_pin_probe.sv tb/top/tb_top.sv
+TOP_SRCS += tb/top/rt_top_cover.sv
 TOP_ARGS := +verilator+error+limit+50
 
 # Build name, parameters.
@@ -41,6 +43,10 @@ $(eval $(call top_test,top_wb_err,d64_w16,wb_err,108))
 $(eval $(call top_test,top_stop_pre,d64_w16,stop_pre,109))
 $(eval $(call top_test,top_rearm,d64_w16,rearm,110))
 $(eval $(call top_test,top_limits,d64_w16,limits,111))
+# Release 2: data compare by byte lane, sequence trigger, post-trigger stop count.
+$(eval $(call top_test,top_byte_lane,d64_w16,byte_lane,116))
+$(eval $(call top_test,top_seq,d64_w16,seq,117))
+$(eval $(call top_test,top_post,d64_w16,post,118))
 # TS_WRAP needs a short timestamp: the TS_W 8 build.
 $(eval $(call top_test,top_ts_wrap,d16_w8,ts_wrap,112))
 # Every directed case again at the narrowest and the widest parameters.
@@ -62,6 +68,14 @@ $(eval $(call top_test,top_random_d128_w8,d128_w8,random,207,+rounds=100))
 $(eval $(call top_test,top_random_d128_w16,d128_w16,random,208,+rounds=100))
 $(eval $(call top_test,top_random_d128_w32,d128_w32,random,209,+rounds=100))
 
-# Target measurements at every DEPTH x DATA_W.
-$(foreach b,d16_w8 d16_w16 d16_w32 d64_w8 d64_w16 d64_w32 d128_w8 d128_w16 d128_w32,\
-  $(eval $(call top_test,top_target_$(b),$(b),target,300)))
+# Target measurements at every DEPTH x DATA_W, at the limits 2, 2, 4, 2 and
+# timeout 5, at the requirements' defaults and at the largest limits; again
+# with sequence mode on and with the post-trigger stop count enabled.
+TOP_BUILDS := d16_w8 d16_w16 d16_w32 d64_w8 d64_w16 d64_w32 d128_w8 d128_w16 d128_w32
+TOP_TARGET_ARGS := +max_clocks=20000000
+$(foreach b,$(TOP_BUILDS),\
+  $(eval $(call top_test,top_target_$(b),$(b),target,300,$(TOP_TARGET_ARGS))))
+$(foreach b,$(TOP_BUILDS),\
+  $(eval $(call top_test,top_target_seq_$(b),$(b),target,301,$(TOP_TARGET_ARGS) +seq)))
+$(foreach b,$(TOP_BUILDS),\
+  $(eval $(call top_test,top_target_post_$(b),$(b),target,302,$(TOP_TARGET_ARGS) +post)))
