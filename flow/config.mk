@@ -27,7 +27,14 @@ export CORNERS        = slow fast
 export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
 export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
 
+# The widest set's buffer read multiplexer (128 x 89 bits) congests metal 2
+# at 35 %: its first detailed route left about 20,000 shorts after the first
+# iteration, so that set gets more room.
+ifeq ($(PNR_SET),max)
+export CORE_UTILIZATION  = 25
+else
 export CORE_UTILIZATION  = 35
+endif
 export PLACE_DENSITY     = 0.60
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.15
