@@ -259,7 +259,9 @@ Read data and output enable
 
 ``o_hb_data`` is the read-data register. It is loaded only with a read's
 answer, in the clock rdy_n is released, and is therefore held from the release
-of rdy_n until the strobe ends (and after, until the next read's answer).
+of rdy_n until the strobe ends (and after, until the next read's answer). It
+is a data register and is not reset: a reset in the answer's clock keeps rdy_n
+high but still loads the answer.
 
 - ACK: the addressed lanes of ``i_wb_dat`` (lane steering below);
 - ERR or no answer: ``ERR_VALUE[DATA_W-1:0]``.
