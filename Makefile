@@ -21,6 +21,10 @@ BLOCKS := ribbon_trace
 ribbon_trace_SETS  := default min max
 ribbon_trace_min_G := DATA_W=8 ADDR_W=1 DEPTH=16 TS_W=8 TCNT_W=4
 ribbon_trace_max_G := DATA_W=32 ADDR_W=16 DEPTH=128 TS_W=24 TCNT_W=12
+BLOCKS += hb_bridge
+hb_bridge_SETS  := default min max
+hb_bridge_min_G := DATA_W=8 ADDR_W=1 WBUF_DEPTH=0
+hb_bridge_max_G := DATA_W=32 ADDR_W=16 WBUF_DEPTH=8
 
 ALL_RTL_SRCS := $(sort $(foreach b,$(BLOCKS),$(shell cat rtl/$(b).f)))
 
@@ -77,8 +81,10 @@ elab: tools-elab
 TESTS :=
 include $(sort $(shell find tb -name test.mk))
 
+# Line, branch and cover-point coverage are built in, for make coverage.
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2
+          --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2 \
+          --coverage-line --coverage-user
 
 # One build rule per build folder, however many tests share it.
 DEFINED_BUILDS :=
@@ -139,6 +145,12 @@ run-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- coverage
+include tb/coverage.mk
+
+# ---------------------------------------------------------------- mutants
+include tests/mutants.mk
 
 # ---------------------------------------------------------------- formal
 include formal/formal.mk

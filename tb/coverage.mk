@@ -1,0 +1,164 @@
+# Coverage: Verilator line and branch coverage of every unit and top-level
+# test, merged with verilator_coverage and counted over the files in rtl/,
+# and the test plan's cover points (tb/top/rt_top_cover.sv). The test builds
+# carry the coverage options (VFLAGS), so this target merges the data of the
+# runs of `make test` and runs only the tests whose data is missing.
+COV_DIR        := $(BUILD)/cov
+COV_EXCL       := tb/coverage_exclusions.txt
+COV_COVER_SRC  := tb/top/rt_top_cover.sv
+COV_LINE_MIN   := 90
+COV_BRANCH_MIN := 90
+COV_RTL_FILES  := $(sort $(wildcard rtl/*.sv))
+COV_DATA       := $(foreach t,$(TESTS),$(BUILD)/test/run/$(t)/coverage.dat)
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Checks every line of the merged data, drops the exclusions and everything
+# outside rtl/, and writes the RTL points without their instance and page
+# (a point of a source line counts once, whatever build or instance hit it),
+# the cover bins and the RTL files seen. A line it cannot read fails the run.
+define COV_FILTER_AWK
+function fail(msg) { print "coverage: " msg > "/dev/stderr"; bad = 1; exit 1 }
+function trim(s) { gsub(/^[ \t]+|[ \t]+$$/, "", s); return s }
+# The line of FILE that contains TEXT; it must be there exactly once.
+function find_line(file, text,    n, line, hit, found) {
+  n = 0; found = 0
+  while ((getline line < file) > 0) { n++; if (index(line, text)) { hit = n; found++ } }
+  close(file)
+  if (found != 1) fail(sprintf("%s: exclusion text \"%s\" found %d times, not once", file, text, found))
+  return hit
+}
+# The first line of FILE from FROM on that contains TEXT.
+function find_after(file, from, text,    n, line) {
+  n = 0
+  while ((getline line < file) > 0) { n++; if (n >= from && index(line, text)) { close(file); return n } }
+  close(file)
+  fail(sprintf("%s: exclusion end \"%s\" not found after line %d", file, text, from))
+}
+BEGIN {
+  SUBSEP = "\034"; nexcl = 0
+  nrtl = split(rtl_files, rtl_list, " ")
+  for (i = 1; i <= nrtl; i++) is_rtl[rtl_list[i]] = 1
+  while ((getline entry < excl) > 0) {
+    if (entry ~ /^[ \t]*(#|$$)/) continue
+    nf = split(entry, part, "|")
+    kind = trim(part[1]); file = trim(part[2])
+    if (!(file in is_rtl)) fail("exclusion names " file ", which is not an RTL file in rtl/")
+    if (kind == "region" && nf == 5 && trim(part[5]) != "") {
+      first = find_line(file, trim(part[3])); last = find_after(file, first, trim(part[4]))
+    } else if (kind == "line" && nf == 4 && trim(part[4]) != "") {
+      first = find_line(file, trim(part[3])); last = first
+    } else if (kind == "nocode" && nf == 3 && trim(part[3]) != "") {
+      nocode[file] = 1; continue
+    } else fail("exclusion line without a kind, its text or a reason: " entry)
+    nexcl++; ex_file[nexcl] = file; ex_first[nexcl] = first; ex_last[nexcl] = last
+    printf "coverage: excluded %s lines %d-%d (%s)\n", file, first, last, kind
+  }
+  close(excl)
+}
+NR == 1 { if ($$0 != "# SystemC::Coverage-3") fail("merged data has no coverage header"); next }
+{
+  if ($$0 !~ /^C '[^']+' [0-9]+$$/) fail("cannot parse line " NR ": " $$0)
+  key = $$0; sub(/^C '/, "", key); sub(/' [0-9]+$$/, "", key)
+  count = $$NF
+  delete fld
+  n = split(key, kv, "\001")
+  for (i = 2; i <= n; i++) {
+    p = index(kv[i], "\002")
+    if (p == 0) fail("cannot parse field of line " NR)
+    fld[substr(kv[i], 1, p - 1)] = substr(kv[i], p + 1)
+  }
+  if (!("f" in fld) || !("l" in fld) || !("t" in fld)) fail("point without file, line or type, line " NR)
+  if (fld["f"] == cover_src && fld["t"] == "user") {
+    # The bin is the label; a label inside a named block keeps the block.
+    name = fld["h"]; sub(/^.*\.u_top_cover\.?/, "", name)
+    if (name != fld["o"] && substr(name, length(name) - length(fld["o"])) != "." fld["o"])
+      name = (name == "" ? "" : name ".") fld["o"]
+    cover[name] += count
+    next
+  }
+  if (!(fld["f"] in is_rtl) || (fld["t"] != "line" && fld["t"] != "branch")) next
+  seen[fld["f"]] = 1
+  for (e = 1; e <= nexcl; e++)
+    if (fld["f"] == ex_file[e] && fld["l"] + 0 >= ex_first[e] && fld["l"] + 0 <= ex_last[e]) { nex++; next }
+  out = ""
+  for (i = 2; i <= n; i++) {
+    p = index(kv[i], "\002"); name = substr(kv[i], 1, p - 1)
+    if (name != "h" && name != "page") out = out "\001" kv[i]
+  }
+  print "C '" out "' " count > rtl_out
+}
+END {
+  if (bad) exit 1
+  if (NR < 2) fail("merged data is empty")
+  print "# SystemC::Coverage-3" > rtl_out_hdr
+  for (i = 1; i <= nrtl; i++)
+    if (!(rtl_list[i] in seen) && !(rtl_list[i] in nocode)) fail(rtl_list[i] " has no coverage data: no test builds it")
+  for (c in cover) print c "\t" cover[c] > cover_out
+  printf "coverage: %d RTL point(s) excluded\n", nex
+}
+endef
+export COV_FILTER_AWK
+
+.PHONY: coverage tools-coverage
+
+tools-coverage:
+	$(call need_tool,$(VERILATOR_COVERAGE),coverage)
+	$(call need_tool,awk,coverage)
+
+coverage: tools-coverage
+	@[ -n "$(TESTS)" ] || { echo "coverage: no tests registered" >&2; exit 1; }
+	@[ -f $(COV_EXCL) ] || { echo "coverage: $(COV_EXCL) missing" >&2; exit 1; }
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@missing=""; for t in $(TESTS); do \
+	  [ -s $(BUILD)/test/run/$$t/coverage.dat ] || missing="$$missing $$t"; done; \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: running the tests without coverage data:$$missing"; \
+	  for t in $$missing; do rm -f $(BUILD)/test/run/$$t/result; done; \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $$(for t in $$missing; do echo $(BUILD)/test/run/$$t/result; done) || true; \
+	fi
+	@dats=""; nodata=0; for t in $(TESTS); do \
+	  d=$(BUILD)/test/run/$$t/coverage.dat; \
+	  if [ -s $$d ]; then dats="$$dats $$d"; \
+	  else case " $(XFAIL_TESTS) " in \
+	    *" $$t "*) echo "coverage: no data from $$t (a known failure)";; \
+	    *) echo "coverage: no data from $$t (build without coverage, or it crashed)" >&2; nodata=1;; esac; fi; \
+	done; \
+	[ $$nodata -eq 0 ] || exit 1; \
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "coverage: merge failed" >&2; exit 1; }
+	@awk -v excl=$(COV_EXCL) -v rtl_files="$(COV_RTL_FILES)" -v cover_src=$(COV_COVER_SRC) \
+	    -v rtl_out=$(COV_DIR)/rtl_points.txt -v rtl_out_hdr=$(COV_DIR)/rtl_header.txt \
+	    -v cover_out=$(COV_DIR)/cover_bins.txt "$$COV_FILTER_AWK" $(COV_DIR)/merged.dat
+	@[ -s $(COV_DIR)/rtl_points.txt ] || { echo "coverage: no RTL points in the data" >&2; exit 1; }
+	@cat $(COV_DIR)/rtl_header.txt $(COV_DIR)/rtl_points.txt > $(COV_DIR)/rtl_in.dat
+	@$(VERILATOR_COVERAGE) --write $(COV_DIR)/rtl.dat $(COV_DIR)/rtl_in.dat > $(COV_DIR)/rtl.log 2>&1 \
+	  || { cat $(COV_DIR)/rtl.log; exit 1; }
+	@$(VERILATOR_COVERAGE) --report summary $(COV_DIR)/rtl.dat > $(COV_DIR)/summary.txt 2>&1 \
+	  || { cat $(COV_DIR)/summary.txt; exit 1; }
+	@$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotate $(COV_DIR)/rtl.dat > $(COV_DIR)/annotate.log 2>&1 \
+	  || { cat $(COV_DIR)/annotate.log; exit 1; }
+	@tr '\001\002' '|=' < $(COV_DIR)/rtl.dat | \
+	  awk -F"'" '/^C / && $$3 + 0 == 0 { print $$2 }' | \
+	  sed -E 's/^\|f=([^|]*)\|l=([0-9]+)\|n=[0-9]+\|t=([a-z]+)\|o=([^|]*).*/\1:\2 \3 \4/' \
+	  | sort -t: -k1,1 -k2,2n > $(COV_DIR)/uncovered.txt
+	@echo "coverage: RTL points never hit ($$(wc -l < $(COV_DIR)/uncovered.txt)), in $(COV_DIR)/uncovered.txt:"
+	@sed 's/^/  /' $(COV_DIR)/uncovered.txt
+	@[ -s $(COV_DIR)/cover_bins.txt ] || { echo "coverage: no cover points in the data" >&2; exit 1; }
+	@sort $(COV_DIR)/cover_bins.txt -o $(COV_DIR)/cover_bins.txt
+	@total=$$(wc -l < $(COV_DIR)/cover_bins.txt); \
+	hit=$$(awk -F'\t' '$$2 > 0' $(COV_DIR)/cover_bins.txt | wc -l); \
+	echo "coverage: cover points $$hit of $$total bins hit"; \
+	echo "coverage: cover bins no test hits:"; \
+	awk -F'\t' '$$2 == 0 { print "  " $$1 }' $(COV_DIR)/cover_bins.txt
+	@awk -v lmin=$(COV_LINE_MIN) -v bmin=$(COV_BRANCH_MIN) ' \
+	  $$1 == "line" && $$2 == ":" { line = $$3; lfig = $$0 } \
+	  $$1 == "branch" && $$2 == ":" { branch = $$3; bfig = $$0 } \
+	  END { \
+	    if (line !~ /^[0-9.]+%$$/ || branch !~ /^[0-9.]+%$$/) { \
+	      print "coverage: cannot read the summary" > "/dev/stderr"; exit 1 } \
+	    sub(/^ +/, "", lfig); sub(/^ +/, "", bfig); \
+	    print "coverage: rtl/ " lfig " (line points), minimum " lmin "%"; \
+	    print "coverage: rtl/ " bfig ", minimum " bmin "%"; \
+	    if (line + 0 < lmin || branch + 0 < bmin) { \
+	      print "coverage: FAILED, below the minimum" > "/dev/stderr"; exit 1 } \
+	    print "coverage: passed" }' $(COV_DIR)/summary.txt
