@@ -907,6 +907,67 @@ package rt_top_env_pkg;
         wr(A_IRQ_STATUS, IRQ_TRIGGERED | IRQ_DONE);
         wr(A_IRQ_ENABLE, 0);
       end
+
+      // The largest count, N = 255, on each source: the 255th event fires.
+      $display("CASE trig_n255_cycle: SRC_CYCLE, N = 255");
+      trig_setup(TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(255), AMASK, 1 & AMASK, 0, 0, 0,
+                 4);
+      cyc.delete();
+      for (int unsigned i = 0; i < 258; i++) cyc.push_back(mk(i % 2 == 0, 1, uid(i)));
+      arm();
+      run(cyc);
+      settle();
+      stop();
+      settle();
+      readout("trig_n255_cycle", got);
+      m = find_mark(got);
+      chk(m == 4 && got[m].data == (uid(254) & DMASK), $sformatf(
+          "trig_n255_cycle: marked record %0d, expected 4 (the 255th cycle)", m));
+
+      $display("CASE trig_n255_viol: SRC_VIOL on SHORT_ST, N = 255");
+      trig_setup(TC_SRC_VIOL | count_n(255), 0, 0, 0, 0, 32'h004, 4);
+      cyc.delete();
+      for (int unsigned i = 0; i < 258; i++) begin
+        cyc.push_back(mk(1'b0, i % 2, uid(i)));
+        cyc[i].t_st = 2;
+      end
+      arm();
+      run(cyc);
+      settle();
+      stop();
+      settle();
+      readout("trig_n255_viol", got);
+      m = find_mark(got);
+      chk(m == 4 && got[m].data == (uid(254) & DMASK), $sformatf(
+          "trig_n255_viol: marked record %0d, expected 4 (the 255th violating cycle)", m));
+
+      $display("CASE trig_n255_trip: SRC_TRIP, N = 255");
+      trig_setup(TC_SRC_TRIP | count_n(255), 0, 0, 0, 0, 0, 4);
+      arm();
+      for (int unsigned i = 0; i < 258; i++) begin
+        trp.pulse(1, 3);
+        repeat (2) @(posedge ctl.clk);
+      end
+      settle();
+      stop();
+      settle();
+      readout("trig_n255_trip", got);
+      m = find_mark(got);
+      chk(m == 4 && got[m].kind == K_TRIP, $sformatf(
+          "trig_n255_trip: marked record %0d, expected 4 (the 255th trip)", m));
+
+      $display("CASE trig_n255_force: FORCE_TRIGGER with N = 255 and no source");
+      trig_setup(TC_KIND_RD | TC_KIND_WR | count_n(255), 0, 0, 0, 0, 32'h1FF, 2);
+      arm();
+      run('{mk(1'b1, 1, uid(1)), mk(1'b0, 2, uid(2)), mk(1'b1, 1, uid(3))});
+      settle();
+      force_trigger();
+      settle();
+      stop();
+      settle();
+      readout("trig_n255_force", got);
+      m = find_mark(got);
+      chk(m == 2 && got[m].kind == K_FORCE, $sformatf("trig_n255_force: marked record %0d", m));
     endtask
 
     // Pre-trigger history: depth 0, a middle value and DEPTH-1, with more
