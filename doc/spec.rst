@@ -772,20 +772,36 @@ Verification
   decoder, clocked on the write strobe's rising edge, against the recorded
   write data.
 - Formal (SymbiYosys, ``formal/``): buffer pointers never overrun; the
-  pre-trigger count is exact; one ACK or ERR per request and none outside a bus
-  cycle; the decoder idle in the clock after an idle sample; each checker flag
-  if and only if its rule holds. The wrappers observe the units' ports only;
-  each property is also a concurrent assertion in its module.
-- Targets, measured at DEPTH 16, 64 and 128 and DATA_W 8, 16 and 32: no record
-  lost with back-to-back nominal cycles; the trigger record preceded by exactly
-  the programmed pre-trigger count whenever that many cycles came before it;
-  every phase one clock under its limit flagged and none at the limit.
+  pre-trigger count is exact; never more post-trigger records than the post
+  count allows; one ACK or ERR per request and none outside a bus cycle; the
+  decoder idle in the clock after an idle sample; each checker flag if and only
+  if its rule holds; in sequence mode the trigger fires only on a B event at
+  most WINDOW clocks after an A event since the last ARM. Each at the default
+  and at the widest parameter set, the capture control also at DEPTH 16, 32,
+  64 and 128. The wrappers observe the units' ports only; each property is
+  also a concurrent assertion in its module.
+- Coverage (``make coverage``): line and branch points of the RTL, 90 % each,
+  and the test plan's cover points in the top-level bench: each record kind,
+  violation bit, capture state and transition, trigger source firing at N = 1,
+  2 and 255, pre-trigger depths with full and short history, FIFO occupancy,
+  TS_WRAP, window reads across the wrap, ERR cases and interrupt sources, trip
+  pulses, and the sequence-mode and post-count cases.
+- Mutants (``make mutants``): 30 one-line faults drawn across the units, each
+  caught by a named test.
+- Targets, measured at DEPTH 16, 64 and 128 and DATA_W 8, 16 and 32, with
+  sequence mode off and on and with the post-trigger stop count off and on:
+  no record lost with back-to-back nominal cycles; the trigger record
+  preceded by exactly the programmed pre-trigger count whenever that many
+  cycles came before it; every phase one clock under its limit flagged and
+  none at the limit, at limits 2, 2, 4, 2 (timeout 5), at the defaults 1, 1,
+  3, 1 (timeout 64) and at the largest phase limits 2^TCNT_W - 1.
 
 Known issues
 ============
 
-- Release 2 features are not built: the two-stage sequence trigger and the
-  post-trigger stop count.
-- The coverage and mutant targets are not built, and the synthesized netlist
-  has not been simulated; README.md, Known issues, keeps the full list.
-- The capture-control proof runs at DEPTH 16 and 32 only.
+README.md, Known issues, keeps the list; those of the design are:
+
+- The statistics counters' saturation at 2^32 - 1 is not reached by any test.
+- A record that is both a stage-A and a stage-B event only arms (Sequence
+  mode), so identical A and B settings never fire in sequence mode; this is
+  the rule, not a fault, but a user can fall into it.
