@@ -1,19 +1,24 @@
-# OpenROAD flow settings for ribbon_trace on sky130hd (make pnr).
+# OpenROAD flow settings on sky130hd (make pnr): PNR_BLOCK ribbon_trace (the
+# default) or hb_bridge.
 RT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME     = ribbon_trace
-export DESIGN_NICKNAME = ribbon_trace
+PNR_BLOCK ?= ribbon_trace
+export DESIGN_NAME     = $(PNR_BLOCK)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
 export PLATFORM        = sky130hd
 
-export VERILOG_FILES = $(addprefix $(RT_ROOT)/,$(shell cat $(RT_ROOT)/rtl/ribbon_trace.f))
+export VERILOG_FILES = $(addprefix $(RT_ROOT)/,$(shell cat $(RT_ROOT)/rtl/$(PNR_BLOCK).f))
 export SDC_FILE      = $(RT_ROOT)/flow/constraint.sdc
 
 # Parameter set: PNR_SET=default or max (the widest set of the lint and elab
 # targets). Each set is its own flow variant, so both layouts can coexist.
 PNR_SET ?= default
 export FLOW_VARIANT = $(PNR_SET)
-ifeq ($(PNR_SET),max)
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_ribbon_trace)
 export VERILOG_TOP_PARAMS = DATA_W 32 ADDR_W 16 DEPTH 128 TS_W 24 TCNT_W 12
+endif
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_hb_bridge)
+export VERILOG_TOP_PARAMS = DATA_W 32 ADDR_W 16 WBUF_DEPTH 8
 endif
 
 export SYNTH_HDL_FRONTEND = slang
@@ -30,7 +35,7 @@ export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_
 # The widest set's buffer read multiplexer (128 x 89 bits) congests metal 2
 # at 35 %: its first detailed route left about 20,000 shorts after the first
 # iteration, so that set gets more room.
-ifeq ($(PNR_SET),max)
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_ribbon_trace)
 export CORE_UTILIZATION  = 25
 else
 export CORE_UTILIZATION  = 35

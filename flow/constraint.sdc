@@ -1,6 +1,7 @@
-# ribbon_trace timing: one 50 MHz clock for the host bus and Wishbone; every
-# other port gets an input or output delay of 20 % of the period.
-current_design ribbon_trace
+# Timing of ribbon_trace and hb_bridge: one 50 MHz clock for the host bus and
+# Wishbone; every other port gets an input or output delay of 20 % of the
+# period.
+current_design $::env(DESIGN_NAME)
 
 set clk_period 20.0
 set io_delay [expr {$clk_period * 0.2}]

@@ -17,20 +17,21 @@ endef
 # The RTL a run is made on: the commit and any uncommitted change to rtl/.
 define rtl_state
 	{ echo "commit $$(git rev-parse HEAD)"; git status --porcelain -- rtl flow | sed 's/^/changed /'; \
-	  md5sum $(RTL_SRCS); } > $(1)
+	  md5sum $(ALL_RTL_SRCS); } > $(1)
 endef
 
 # ---------------------------------------------------------------- pnr
-# make pnr PNR_SET=default|max: the stock OpenROAD flow, then flow/pnr_report.tcl
+# make pnr PNR_SET=default|max [PNR_BLOCK=ribbon_trace|hb_bridge]: the stock OpenROAD flow, then flow/pnr_report.tcl
 # reads the results and fails on an unrouted net, a router DRC or antenna
 # violation, negative setup or hold slack at either corner, or constraints
 # other than a 20 ns clock with a delay on every port. make pnr-report reads
 # a finished run again (PNR_DIR, and PNR_CONFIG for a run on a source copy).
 PNR_SET    ?= default
-PNR_DIR    ?= /tmp/ribbon_trace_pnr
+PNR_BLOCK  ?= ribbon_trace
+PNR_DIR    ?= /tmp/$(PNR_BLOCK)_pnr
 PNR_CONFIG ?= $(CURDIR)/flow/config.mk
 PNR_CORES  ?= 4
-PNR_OUT     = $(REL_OUT)/pnr_$(PNR_SET)
+PNR_OUT     = $(REL_OUT)/pnr_$(PNR_BLOCK)_$(PNR_SET)
 
 .PHONY: pnr pnr-report
 pnr:
@@ -40,7 +41,7 @@ pnr:
 	@echo "pnr: $(PNR_SET) set, flow in $(PNR_DIR), log $(PNR_OUT)/flow.log"
 	@start=$$(date +%s); \
 	( cd $(PNR_DIR) && $(FLOW_MAKE) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) \
-	    PNR_SET=$(PNR_SET) NUM_CORES=$(PNR_CORES) ) > $(PNR_OUT)/flow.log 2>&1 \
+	    PNR_SET=$(PNR_SET) PNR_BLOCK=$(PNR_BLOCK) NUM_CORES=$(PNR_CORES) ) > $(PNR_OUT)/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_OUT)/flow.log; echo "pnr: FAILED: the flow stopped, see $(PNR_OUT)/flow.log" >&2; exit 1; }; \
 	echo "pnr: flow took $$(( ($$(date +%s) - start + 30) / 60 )) min on $(PNR_CORES) cores"
 	@$(MAKE) --no-print-directory pnr-report
@@ -48,10 +49,10 @@ pnr:
 pnr-report:
 	$(call need_flow,pnr)
 	@mkdir -p $(PNR_OUT)
-	@logs=$(PNR_DIR)/logs/sky130hd/ribbon_trace/$(PNR_SET); \
+	@logs=$(PNR_DIR)/logs/sky130hd/$(PNR_BLOCK)/$(PNR_SET); \
 	[ -d $$logs ] || { echo "pnr: FAILED: no run of the $(PNR_SET) set in $(PNR_DIR)" >&2; exit 1; }; \
-	rc=0; ( cd $(PNR_OUT) && RT_PNR_LOGS=$$logs RT_PNR_REPORTS=$(PNR_DIR)/reports/sky130hd/ribbon_trace/$(PNR_SET) $(FLOW_MAKE) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) \
-	    PNR_SET=$(PNR_SET) NUM_CORES=$(PNR_CORES) LOG_DIR=$(abspath $(PNR_OUT)) REPORTS_DIR=$(abspath $(PNR_OUT)) \
+	rc=0; ( cd $(PNR_OUT) && RT_PNR_LOGS=$$logs RT_PNR_REPORTS=$(PNR_DIR)/reports/sky130hd/$(PNR_BLOCK)/$(PNR_SET) $(FLOW_MAKE) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) \
+	    PNR_SET=$(PNR_SET) PNR_BLOCK=$(PNR_BLOCK) NUM_CORES=$(PNR_CORES) LOG_DIR=$(abspath $(PNR_OUT)) REPORTS_DIR=$(abspath $(PNR_OUT)) \
 	    OBJECTS_DIR=$(abspath $(PNR_OUT)) RUN_SCRIPT=$(CURDIR)/flow/pnr_report.tcl \
 	    RUN_LOG_NAME_STEM=report run ) > $(PNR_OUT)/report_run.log 2>&1 || rc=$$?; \
 	grep '^pnr: ' $(PNR_OUT)/report_run.log || true; \
