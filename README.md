@@ -3,12 +3,17 @@
 A passive bus analyzer, in synthesizable SystemVerilog, for the parallel host bus between the
 controller CPU and the PWM and current-sense logic of a motor-drive ASIC. It registers the bus pins,
 rebuilds every bus cycle (type, byte lanes, address, data), counts each phase in clocks, checks the
-counts against programmable limits, triggers on programmable conditions, keeps a circular history
-around the trigger in flops and is read out over a 32-bit Wishbone B4 classic slave. On the bus side
-it has inputs only. One 50 MHz clock; target library sky130hd.
+counts against programmable limits, triggers on programmable conditions (one stage, or a two-stage
+sequence within a clock window), keeps a circular history around the trigger in flops, stops a
+programmable number of records after it, and is read out over a 32-bit Wishbone B4 classic slave. On
+the bus side it has inputs only. One 50 MHz clock; target library sky130hd.
 
 The specification is [doc/spec.rst](doc/spec.rst): units, phase model, violation rules, record
-format, capture control, register map and latencies.
+format, trigger stages and sequence mode, capture control, register map and latencies.
+
+The repository also holds a companion block for the same drive, **hb_bridge**, the host-bus slave
+that turns the CPU's host-bus cycles into Wishbone accesses ([section below](#hb_bridge-host-bus-to-wishbone-bridge)).
+Each block has its own top, unit prefix, file list, specification and tests, and builds alone.
 
 ## Ports
 
@@ -42,91 +47,221 @@ format, capture control, register map and latencies.
 
 ## Layout of the repository
 
-- `rtl/`: the design, one module per file; `rtl/ribbon_trace.f` is the file list,
-  `rtl/lint_waivers.vlt` the Verilator waivers.
-- `tb/unit/`, `tb/top/`, `tb/common/`: unit benches, the top-level bench and the shared Wishbone
-  master and protocol checker. Each test folder registers its tests in a `test.mk`.
-- `tests/cases/`: test inputs written for this project; `tests/fixtures/`: files taken from elsewhere.
-- `flow/`: OpenROAD flow settings, timing constraints and the elaboration checks.
-- `doc/spec.rst`: the specification.
+- `rtl/`: the designs, one module per file: `rt_*` and `ribbon_trace.sv` (file list
+  `rtl/ribbon_trace.f`), `hb_*` (file list `rtl/hb_bridge.f`); `rtl/lint_waivers.vlt` holds the
+  Verilator waivers (there are none).
+- `tb/unit/`: unit benches; `tb/top/`: the ribbon-trace top-level bench and its cover points
+  (`rt_top_cover.sv`); `tb/hb_top/`: the hb_bridge bench and the system test; `tb/common/`: the
+  BFM-ported host-bus model, the Wishbone master and protocol checker; `tb/gls/`: the reset check of
+  a synthesized netlist. Each test folder registers its tests in a `test.mk`.
+- `tb/coverage.mk`, `tb/coverage_exclusions.txt`: the coverage target and its one exclusion file.
+- `tests/cases/mutants.tsv`: the table of deliberate test bugs of `make mutants` (`tests/mutants.mk`,
+  `tests/mutant_run.sh`). No test input is taken from elsewhere, so there is no `tests/fixtures/`.
+- `formal/`: SymbiYosys proofs (`*.sby`, wrappers `fv_*.sv`) and `formal/formal.mk`.
+- `flow/`: OpenROAD flow settings (`config.mk`, `constraint.sdc`), the layout report reader
+  (`pnr_report.tcl`), the release targets (`release.mk`) and the elaboration checks (`elab.tcl`).
+- `doc/spec.rst`, `doc/hb_bridge.rst`: the specifications.
 
 ## Build and test
 
-Tools: Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys, sigrok-cli. `.ci/run` installs
-sigrok-cli (Debian's package, with libsigrokdecode's protocol decoders) when it is missing and fails if
-any other tool is absent.
+Tools: Verilator 5 (with verilator_coverage), slang, Verible, Yosys with read_slang, SymbiYosys,
+sigrok-cli; for the release checks also OpenROAD with the OpenROAD flow scripts (`$FLOW_HOME`), the
+sky130A kit (`$PDK_ROOT`) and Icarus Verilog. `.ci/run` installs sigrok-cli (Debian's package, with
+libsigrokdecode's protocol decoders) when it is missing and fails if any other tool is absent.
 
 ```
-make lint elab formal test   # the CI command (.ci/run)
-make run-NAME                # one test; logs in build/test/run/NAME/
-make pnr                     # layout with the OpenROAD flow, outside CI
+make lint elab formal test coverage mutants   # the CI command (.ci/run)
+make run-NAME                                 # one test; logs in build/test/run/NAME/
+make pnr PNR_SET=default                      # release check: layout, default parameters
+make pnr PNR_SET=max                          # release check: layout, widest parameters
+make gls                                      # release check: the synthesized netlist
 ```
 
-- `lint`: Verilator `-Wall --lint-only` and slang `-Wextra` on the RTL at the default, narrowest and
-  widest parameter sets, and Verible's format check over `rtl/`, `tb/` and `formal/`.
-  `rtl/lint_waivers.vlt` holds the Verilator waivers; there are none.
-- `elab`: Yosys (read_slang) reads the whole design at the three parameter sets; `flow/elab.tcl`
-  fails on a latch, a combinational loop, or an undriven or multiply driven net.
-- `formal`: SymbiYosys proofs (abc pdr or k-induction, each a full proof) of: buffer pointers never
-  overrun, the pre-trigger count is exact, one ACK or ERR per request and none outside a bus cycle,
-  the decoder idle in the clock after an idle sample, each checker flag if and only if its rule
-  holds. Each property is also a concurrent assertion in its module, run in every simulation.
-- `test`: every unit and top-level test, with assertions on, from random initial state
+- `lint`: Verilator `-Wall --lint-only` and slang `-Wextra` on each block's RTL at its default,
+  narrowest and widest parameter sets, and Verible's format check over `rtl/`, `tb/` and `formal/`.
+- `elab`: Yosys (read_slang) reads each block at the three sets; `flow/elab.tcl` fails on a latch,
+  a combinational loop, or an undriven or multiply driven net.
+- `formal`: every task of `formal/*.sby`, in parallel; a task passes only on PASS (an undecided or
+  timed-out proof fails). Each property is also a concurrent assertion in its RTL module, run in
+  every simulation.
+- `test`: every unit, top-level and system test, with assertions on, from random initial state
   (`--x-initial unique`, `+verilator+rand+reset+2`), on fixed seeds; it ends with the line
-  `test: N passed, N failed` and fails on any unexpected failure.
+  `test: N passed, N failed` and fails on any failure not in the known-issues list (a known failure
+  runs, is reported as `XFAIL` and does not fail the target). The test builds carry Verilator's
+  line, branch and user coverage.
+- `coverage`: merges the coverage data of every test run with verilator_coverage, counts the line and
+  branch points of the files in `rtl/` (both blocks) after the exclusions of
+  `tb/coverage_exclusions.txt` (each with its reason), fails below 90 % lines or 90 % branches or on
+  any data it cannot read, and prints the test plan's cover bins (`tb/top/rt_top_cover.sv`) with
+  every bin no test hits.
+- `mutants`: applies each of the 30 one-line faults of `tests/cases/mutants.tsv` to a copy of the
+  tree under `build/mutants/`, builds and runs the test the table names, and fails on a survivor that
+  is not waived, on a build error, a time-out or a stale table line (none of which is a kill).
+- `pnr` (outside CI): the stock OpenROAD flow on sky130hd, slow (ss, 100 C, 1.60 V) and fast (ff,
+  -40 C, 1.95 V) corners, 20 ns clock, 4 ns input and output delays on every port; then
+  `flow/pnr_report.tcl` fails on an unrouted net, a router DRC or antenna violation, a port without a
+  delay, or negative setup or hold slack at either corner (timed per corner on the final database
+  with its extracted parasitics). `make pnr-report` reads a finished run again.
+- `gls` (outside CI): the flow's synthesis of the default set; (a) `top_nominal` on the netlist with
+  the kit's sky130hd cell models in Verilator, (b) `tb/gls/tb_gls_reset.sv` in Icarus: all flops and
+  the data pins start unknown, and from the last reset clock on every output (o_wb_ack, o_wb_err,
+  o_irq, o_trig, o_wb_dat) must be known.
 
 Tests register themselves in a `test.mk` beside their bench (see the comment in the Makefile). The
-top-level bench drives the pins with a host model ported from the KS8695PX host-bus BFM (state machine
-`ibcsm`; its four timing knobs per cycle), a ready model, an `i_trip` driver and the Wishbone master
-in `tb/common`; a reference model written from the specification predicts every record, the status,
-the statistics, `o_irq` and `o_trig`, and a scoreboard reads the whole buffer through the window. As a
-second opinion, `top_sigrok` dumps the bus pins to VCD and decodes them with sigrok-cli's parallel
-decoder, clocked on the rising edge of the lane-0 write strobe, against the write data read back
-from the buffer.
+ribbon-trace top-level bench drives the pins with the host model of `tb/common` (ported from the
+KS8695PX host-bus BFM, state machine `ibcsm`: its four timing knobs per cycle, ready as an input), a
+ready and read-data driver, an `i_trip` driver and the Wishbone master in `tb/common`; a reference
+model written from the specification predicts every record, the status, the statistics, `o_irq`,
+`o_trig` and the sequencer state every clock, and a scoreboard reads the whole buffer through the
+window. As a second opinion, `top_sigrok` dumps the bus pins to VCD and decodes them with sigrok-cli's
+parallel decoder, clocked on the rising edge of the lane-0 write strobe, against the write data read
+back from the buffer.
 
 ## Status
 
-Release 1 features are built and run at the top level: the pin front end and cycle decoder, the
-timing checker with its nine violation flags, the trigger (address, data, kind, violation and trip
-sources, Nth event up to 255, FORCE), the stamper with the timestamp-wrap marker, the record FIFO,
-capture control with the exact pre-trigger count, the flop buffer, and the Wishbone slave with the
-register file, buffer window, statistics and interrupt.
+Release 2.0 (ID register 0x5254_0200). Built and run at the top level: the pin front end and cycle
+decoder, the timing checker with its nine violation flags, the trigger (two comparator sets; address,
+data by byte lane, kind, violation and trip sources; sequence mode with a clock window; Nth event up
+to 255; FORCE), the stamper with the timestamp-wrap marker, the record FIFO, capture control with the
+exact pre-trigger count and the post-trigger stop count, the flop buffer, and the Wishbone slave with
+the register file, buffer window, statistics and interrupt.
 
-What was run, and what it gave:
+What was run, and what it gave (each figure names the make target that measured it; `make lint` to
+`make coverage` ran in `.ci/run` in a clean clone with CI=true and an empty HOME, on the RTL, benches
+and proofs of this commit):
 
-- `make lint`: clean at the three parameter sets, with no waiver.
-- `make elab`: no latch, loop, undriven or multiply driven net at the three parameter sets.
-- `make formal`: 15 tasks, all PASS (11 full proofs by abc pdr or k-induction, 4 cover runs). The
-  capture-control proof runs at DEPTH 16 and 32; DEPTH 64 did not finish in 5 minutes and is not in
-  the target.
-- `make test`: 106 tests (unit benches for every unit, the top-level bench on nine builds),
-  all pass. The three targets of the requirements, printed as `TARGET` lines by the `top_target_*`
-  tests at DEPTH 16, 64 and 128 and DATA_W 8, 16 and 32 (nine builds):
-  - no record lost with back-to-back nominal cycles: `lost=0` on all nine builds;
+- `make lint`: clean for both blocks at their three parameter sets, with no waiver.
+- `make elab`: no latch, loop, undriven or multiply driven net, both blocks, three sets each.
+- `make formal`: 45 tasks (33 of ribbon-trace, 12 of hb_bridge), all PASS: full proofs by abc pdr
+  or k-induction, and cover runs that show the properties are not vacuous. ribbon-trace: the capture control at DEPTH 16, 32, 64
+  (default set) and 128 (widest set), each as a model task (abc pdr: the ports against the wrapper's
+  model of the specification) and a property task (k-induction: pointers never overrun, pre-trigger
+  count exact, post-trigger count never exceeded, with the model's checks assumed; both must pass);
+  the cycle decoder and timing checker at the default and widest counter widths; the trigger's
+  sequence window at the default and widest data widths, with the full 16-bit WINDOW; the Wishbone
+  slave. hb_bridge: its four properties at WBUF_DEPTH 2 and 0 and at DATA_W 16, with i_wb_timeout
+  held at 1 to 3 in the proofs (see Known issues).
+- `make test`: 178 tests (141 of ribbon-trace, 37 of hb_bridge with the system test), all pass, none
+  a known failure. The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
+  DATA_W 8, 16 and 32 (nine builds), each with sequence mode off, sequence mode on, and the
+  post-trigger stop count on (513 lines):
+  - no record lost with back-to-back nominal cycles: `lost=0` on all 27 runs;
   - the trigger record preceded by exactly the programmed number of pre-trigger records: exact for
-    PRE_DEPTH 0, DEPTH/2 and DEPTH-1 on all nine builds;
+    PRE_DEPTH 0, DEPTH/2 and DEPTH-1 on all 27 runs;
   - every phase one clock under its limit flagged and none at the limit: 4 of 4 flagged under and 0
-    of 4 flagged at the limit, for address setup, chip-select setup, strobe, hold and the ready
-    timeout, on all nine builds.
-- `top_sigrok` (in `make test`): sigrok-cli's parallel decoder agrees with the recorded write data,
-  24 words.
-- `make pnr` (default parameters; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V corners; 20 ns clock;
-  4 ns input and output delays on every port), on the RTL as committed here: all 9,988 nets routed,
-  no router DRC or antenna violation, worst setup slack +6.42 ns and worst hold slack +0.24 ns over
-  both corners; 9,190 cells after synthesis, 16,285 standard cells placed (0.187 mm2 of cells on a
-  0.467 mm2 die, 40 % utilization). It took about 40 minutes on 6 cores.
+    of 4 at the limit, for address setup, chip-select setup, strobe, hold and the ready timeout (one
+    clock over), at limits 2, 2, 4, 2 with timeout 5, at the requirements' defaults 1, 1, 3, 1 with
+    timeout 64 (one under the address and chip-select limits is zero setup clocks), and at the
+    largest phase limits 2^TCNT_W - 1 (there the timeout limit is 2^WCNT_W - 2, the largest that can
+    flag: the wait run saturates at 2^WCNT_W - 1), on all 27 runs.
+- `top_sigrok` (in `make test`): sigrok-cli's parallel decoder agrees with the recorded write data.
+- `hb_sys` (in `make test`): the bridge driven by the host model, ribbon_trace watching its pins
+  (the bridge's rdy_n included): 54 records read back through ribbon-trace's window match the
+  accesses (kind, byte enables, address, data, delta), none flagged at the default limits except the
+  three cycles with an injected fault, each with its expected flag.
+- `make coverage`: over the files of `rtl/` (both blocks), 99.0 % of line points
+  (197 of 199) and 99.5 % of branches (189 of 190), after the exclusions of
+  `tb/coverage_exclusions.txt`: the two packages and ribbon_trace.sv (no statements), and the
+  assertion-only code of six ribbon-trace units. Never hit: a `case` of `hb_host.sv` and of
+  `hb_wb_master.sv` each (the FSMs' default items) and the statistics' saturation branch of
+  `rt_regs.sv`. Cover points: 98 of 99 bins hit; `c_err_locked_arm_clock` is not (Known issues).
+- `make mutants`: 30 faults (15 control, 15 datapath, drawn once with shuf, seed
+  20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor waived as equivalent (m09,
+  Known issues), 0 errors, in a run of the target on this RTL and table (18.5 min, 2 mutants at a
+  time, on a loaded machine).
+- `.ci/run`: lint, elab, formal, test and coverage took 28 min on this 8-core machine while two
+  layouts and other builds ran beside it; that run stopped at coverage on the missing `hb_pkg.sv`
+  entry of the exclusion file, added in this commit, after which `make coverage` on the same data
+  gave the figures above. A full `.ci/run` of this commit, with mutants, has not been timed.
+- `make gls` (default set; synthesized netlist of the RTL at commit 20ed1cb, whose rtl/ is the
+  same as this commit's): (a) `top_nominal` on the netlist with the kit's sky130hd cell models in
+  Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
+  values: every output (o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat) known from the last reset
+  clock on for 327 clocks, and 66 register and window reads each with exactly one of ACK or ERR.
+  The netlist build runs at -O0: Verilator 5.052 at -O2 gives wrong window reads on the kit's cell
+  models (the same netlist with the cells' Liberty functions passes at -O2, and Icarus shows no
+  difference between the two).
+- `make pnr PNR_SET=default` (RTL of this commit; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V;
+  20 ns clock; 4 ns input and output delays on every port): all 10,734 signal nets routed, no router
+  DRC or antenna violation; worst slack: slow setup +5.153 ns, hold +0.763 ns; fast setup +11.613 ns,
+  hold +0.252 ns; 9,900 cells after synthesis, 17,285 standard cells placed (0.193 mm2 of cells on a
+  0.483 mm2 die, 40 %). About 2 h 15 min on 4 cores of a loaded machine.
+- `make pnr PNR_SET=max`: not routed (Known issues).
+
+## hb_bridge: host-bus to Wishbone bridge
+
+The slave side of the host bus that ribbon-trace watches: each host-bus cycle becomes one Wishbone B4
+classic access (32-bit master, no bursts), with posted writes through a write buffer of WBUF_DEPTH
+entries (0: not posted), host-bus order kept, a no-answer timeout, sticky error causes with the first
+error's address, a bad-cycle count and an interrupt. Top `hb_bridge` (`rtl/hb_bridge.sv`), package
+`hb_pkg`, units `hb_host`, `hb_wbuf`, `hb_wb_master`, `hb_err`; file list `rtl/hb_bridge.f`; it uses
+nothing of ribbon-trace's RTL. The specification, with its ports, timing diagrams and the bound on
+every host cycle, is [doc/hb_bridge.rst](doc/hb_bridge.rst). Parameters: DATA_W 8, 16, 32 (16);
+ADDR_W 1 to 16 (4); WB_BASE (0); WBUF_DEPTH 0 to 8 (2); ERR_VALUE (0xDEAD_BEEF).
+
+What was run for hb_bridge (in the same targets as ribbon-trace; figures from the `.ci/run` above
+unless a release target is named):
+
+- `make lint`, `make elab`: clean at the default set, the narrowest (DATA_W 8, ADDR_W 1,
+  WBUF_DEPTH 0) and the widest (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8).
+- `make formal`: 12 tasks, all PASS: one Wishbone access per host cycle and none outside one
+  (`hb_access`); rdy_n never released before a read's or non-posted write's answer (`hb_ready`); every
+  host cycle within the bound (N + 1) x (T_eff + 2) + 1 wait states (`hb_bound`); CYC and STB held
+  until ACK, ERR or the timeout, and an access never longer than T_eff + 1 clocks (`hb_wb`); each at
+  WBUF_DEPTH 2 and 0 (DATA_W 8) and at WBUF_DEPTH 2, DATA_W 16. Each is also a concurrent assertion in
+  the RTL.
+- `make test`: 37 tests: unit benches of hb_wbuf, hb_wb_master and hb_err; the block's top-level bench
+  (host model from `tb/common`, a Wishbone memory model with random wait states, ERR, ACK with ERR and
+  no answer, and a reference model that predicts every Wishbone access, host read value, wait-state
+  count and the error status every clock), directed and random on fixed seeds at DATA_W 8, 16 and 32
+  with WBUF_DEPTH 0, 2 and 8, with reset in operation and abandoned strobes; and `hb_sys`, the system
+  test with ribbon_trace.
+- `make coverage` counts its files with ribbon-trace's.
+- `make pnr PNR_BLOCK=hb_bridge PNR_SET=default`: all 928 signal nets routed, no router DRC or antenna
+  violation; worst slack at 20 ns: slow setup +8.863 ns, hold +0.913 ns; fast setup +11.631 ns, hold
+  +0.257 ns; 698 cells after synthesis, 1,187 standard cells placed (0.0109 mm2 on a 0.0246 mm2 die).
+  13 minutes on 2 cores.
+- `make pnr PNR_BLOCK=hb_bridge PNR_SET=max` (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8): all 1,777 signal
+  nets routed, no router DRC or antenna violation; slow setup +8.720 ns, hold +0.909 ns; fast setup
+  +11.544 ns, hold +0.255 ns; 1,359 cells after synthesis, 2,662 placed (0.0309 mm2 on a 0.0718 mm2
+  die). 19 minutes on 2 cores. Both layouts ran on the RTL of this commit.
+
 
 ## Known issues
 
-- Release 2 features are not built: the two-stage sequence trigger and the post-trigger stop count.
-- The coverage and mutants targets are not written yet, and the release checks of the synthesized
-  netlist (one top-level test on it, and leaving reset with every control output known when started
-  from X in Icarus) have not been run.
-- `make pnr` has been run at the default parameter set only (DEPTH 64, DATA_W 16); the widest set
-  (DEPTH 128, DATA_W 32) has not been taken through layout.
-- The statistics counters' saturation at 2^32 - 1 is not reached by any test (it needs 2^32 cycles).
+- `make pnr PNR_SET=max` (ribbon-trace, DEPTH 128, DATA_W 32, ADDR_W 16, TS_W 24, TCNT_W 12) has not
+  reached a routed result in two attempts. The first, on the release-1 RTL at 35 % core utilization,
+  left 19,852 router violations after the first detailed-route iteration (metal-2 shorts around the
+  128 x 89-bit buffer read multiplexer) and was stopped after two hours in detailed route; the
+  second, on this RTL at 25 % utilization, was stopped in detailed route when the work had to land.
+  Best figures, from the second attempt's global route: 54,685 instances, 27,126 nets, worst setup
+  slack +4.15 ns and worst hold slack +0.26 ns over the slow and fast corners (before detailed route
+  and extraction).
+- hb_bridge has no mutant set yet: its 30 one-line faults are still to be drawn and kept like
+  ribbon-trace's.
+- The hb_bridge proofs keep i_wb_timeout at 1 to 3 clocks: with it free, abc pdr had not finished
+  after 11 minutes. The bound and the other properties are proven for those timeouts only; longer
+  timeouts are covered by simulation (`hb_wb_master_timeouts`, the random rounds). The proofs run at
+  DATA_W 8 and 16 and WBUF_DEPTH 0 and 2, not at the widest set (DATA_W 32, WBUF_DEPTH 8).
+- Cover bin `c_err_locked_arm_clock` (a locked register write decided in the ARM pulse clock) is not
+  hit at the top level: the Wishbone master of `tb/common` does not start a request in the clock
+  after a response unless it holds STB. The register unit bench covers the case (`regs_arm_lock`,
+  directed and in random traffic).
+- Mutant m09 (reset value of rt_trig_seq's window counter) survives and is waived: the counter is
+  loaded by every stage-A event before it is read, so its reset value never reaches an output. A
+  SymbiYosys miter of the two designs from reset (abc pdr) passed; eqy cannot show it, as it starts
+  the registers from any value.
+- `make gls` builds the netlist at -O0: Verilator 5.052 at -O2 returns wrong window reads on the
+  kit's sky130hd cell models (the netlist with the cells' Liberty functions passes at -O2).
+- The statistics counters' saturation at 2^32 - 1 is not reached by any test (it needs 2^32 cycles);
+  it is the one RTL branch point `make coverage` reports as never hit.
 - A limit written in the very clock a cycle closes is not tested: the timeout uses the limit of the
   close clock and the flags the limit of the clock after. Limit writes are refused while capturing,
   so this cannot reach a record or the statistics.
 - The sigrok cross-check runs on the default build only, and on clean write cycles (its clock is the
   lane-0 write strobe).
+- In sequence mode a record that is both a stage-A and a stage-B event only arms (doc/spec.rst,
+  Sequence mode), so identical A and B settings never fire: the rule, not a fault.
+- The time of `.ci/run` above was measured on this 8-core machine while a layout ran beside it; on a
+  2-core machine it is longer than the half-hour aim.
+
