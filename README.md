@@ -127,8 +127,7 @@ exact pre-trigger count and the post-trigger stop count, the flop buffer, and th
 the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
-`make coverage` ran in `.ci/run` in a clean clone with CI=true and an empty HOME, on the RTL, benches
-and proofs of this commit):
+`make mutants` ran in one `.ci/run` in a clean clone with CI=true and an empty HOME):
 
 - `make lint`: clean for both blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, both blocks, three sets each.
@@ -167,12 +166,9 @@ and proofs of this commit):
   `rt_regs.sv`. Cover points: 98 of 99 bins hit; `c_err_locked_arm_clock` is not (Known issues).
 - `make mutants`: 30 faults (15 control, 15 datapath, drawn once with shuf, seed
   20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor waived as equivalent (m09,
-  Known issues), 0 errors, in a run of the target on this RTL and table (18.5 min, 2 mutants at a
-  time, on a loaded machine).
-- `.ci/run`: lint, elab, formal, test and coverage took 28 min on this 8-core machine while two
-  layouts and other builds ran beside it; that run stopped at coverage on the missing `hb_pkg.sv`
-  entry of the exclusion file, added in this commit, after which `make coverage` on the same data
-  gave the figures above. A full `.ci/run` of this commit, with mutants, has not been timed.
+  Known issues), 0 errors.
+- `.ci/run` (all six targets, clean clone of this commit, CI=true, empty HOME): passed in 24.5 min
+  (1,469 s) on this 8-core machine.
 - `make gls` (default set; synthesized netlist of the RTL at commit 20ed1cb, whose rtl/ is the
   same as this commit's): (a) `top_nominal` on the netlist with the kit's sky130hd cell models in
   Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
@@ -262,6 +258,6 @@ unless a release target is named):
   lane-0 write strobe).
 - In sequence mode a record that is both a stage-A and a stage-B event only arms (doc/spec.rst,
   Sequence mode), so identical A and B settings never fire: the rule, not a fault.
-- The time of `.ci/run` above was measured on this 8-core machine while a layout ran beside it; on a
-  2-core machine it is longer than the half-hour aim.
+- The time of `.ci/run` above was measured on an 8-core machine; on a 2-core machine the test and
+  mutant builds take longer than the half-hour aim.
 
