@@ -167,8 +167,8 @@ What was run, and what it gave (each figure names the make target that measured 
 - `make mutants`: 30 faults (15 control, 15 datapath, drawn once with shuf, seed
   20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor waived as equivalent (m09,
   Known issues), 0 errors.
-- `.ci/run` (all six targets, clean clone of this commit, CI=true, empty HOME): passed in 24.5 min
-  (1,469 s) on this 8-core machine.
+- `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
+  empty HOME): passed in 24.5 min (1,469 s) on this 8-core machine.
 - `make gls` (default set; synthesized netlist of the RTL at commit 20ed1cb, whose rtl/ is the
   same as this commit's): (a) `top_nominal` on the netlist with the kit's sky130hd cell models in
   Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
