@@ -126,13 +126,13 @@ module rt_trigger
 
     // Events are taken only before the trigger has fired.
     take = cap && !fired_r;
-    b_cyc_evt = cyc_in && !fired_r &&
+    b_cyc_evt = i_cyc_valid && take &&
                 ((i_cfg.src_cycle && match_cycle_hit) || (i_cfg.src_viol && match_viol_hit));
-    b_trip_evt = trip_in && !fired_r && i_cfg.src_trip;
-    a_cyc_evt = cyc_in && !fired_r &&
+    b_trip_evt = trip_aligned && take && i_cfg.src_trip;
+    a_cyc_evt = i_cyc_valid && take &&
                 ((i_cfg.stage_a.src_cycle && match_a_cycle_hit) ||
                  (i_cfg.stage_a.src_viol && match_a_viol_hit));
-    a_trip_evt = trip_in && !fired_r && i_cfg.stage_a.src_trip;
+    a_trip_evt = trip_aligned && take && i_cfg.stage_a.src_trip;
   end
 
   always_comb begin
@@ -257,15 +257,6 @@ module rt_trigger
   end
   assign a_in_window = a_seen_r && (i_cfg.window == '0 || a_age_r <= 32'(i_cfg.window));
 
-  // A cycle or trip record fires only if a stage-A event came after the last
-  // ARM and at most WINDOW clocks before it (any time with WINDOW 0); a trip
-  // record may also follow a stage-A cycle record of its own clock.
-  a_seq_cyc_fire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_cfg.seq_en && cyc_fire) |-> a_in_window);
-  a_seq_trip_fire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_cfg.seq_en && trip_fire) |-> (a_in_window || a_cyc_evt));
   // A record that is a stage-A event is never counted as a stage-B event.
   a_seq_a_not_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -288,6 +279,10 @@ module rt_trigger
       a_live_r <= 1'b1;
     end
   end
+  // A cycle or trip record fires only if a stage-A event came after the last
+  // ARM, at most WINDOW clocks before it (any time with WINDOW 0), with the
+  // stage taking events since; a trip record may also follow a stage-A cycle
+  // record of its own clock.
   a_seq_cyc_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_cfg.seq_en && cyc_fire) |-> (a_live_r && a_in_window));
