@@ -81,10 +81,12 @@ elab: tools-elab
 TESTS :=
 include $(sort $(shell find tb -name test.mk))
 
-# Line, branch and cover-point coverage are built in, for make coverage.
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2 \
-          --coverage-line --coverage-user
+# SIM_VFLAGS builds a simulation without coverage counters (mutants, the
+# netlist test); the test builds add line, branch and cover-point coverage,
+# for make coverage.
+SIM_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2
+VFLAGS     := $(SIM_VFLAGS) --coverage-line --coverage-user
 
 # One build rule per build folder, however many tests share it.
 DEFINED_BUILDS :=

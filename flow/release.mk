@@ -78,7 +78,7 @@ gls_netlist = $(if $(GLS_NETLIST),$(GLS_NETLIST),$(GLS_SYNTH))
 # gives wrong read data on this netlist with the kit's cell models, where -O0
 # and the Liberty functions of the same cells agree with the RTL: build at -O0.
 GLS_SRCS   = $(filter-out tb/top/rt_top_cover.sv,$(TOP_SRCS))
-GLS_VFLAGS = $(filter-out --coverage-line --coverage-user -O2,$(VFLAGS)) -O0
+GLS_VFLAGS = $(filter-out -O2,$(SIM_VFLAGS)) -O0
 gls_pass = [ "$$(cat $(1)/exit_code)" = 0 ] && grep -q '^TEST PASSED' $(1)/sim.log \
   && ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED|ERROR' $(1)/sim.log
 

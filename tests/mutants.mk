@@ -11,7 +11,7 @@ MUT_WAIVE_MAX := 2
 MUT_JOBS    ?= $(shell n=$(JOBS); echo $$(( n > 3 ? n / 2 : 1 )))
 MUT_TIMEOUT ?= 1500
 # Mutant builds need no coverage counters.
-MUT_VFLAGS  := $(filter-out --coverage-line --coverage-user,$(VFLAGS))
+MUT_VFLAGS  := $(SIM_VFLAGS)
 
 .PHONY: mutants
 
