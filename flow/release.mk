@@ -61,71 +61,106 @@ pnr-report:
 	  tail -n 20 $(PNR_OUT)/report_run.log; echo "pnr: FAILED ($(PNR_SET) set)" >&2; exit 1; fi
 
 # ---------------------------------------------------------------- gls
-# make gls: the flow's synthesis step alone, at the default parameter set, in
-# GLS_DIR (or the netlist GLS_NETLIST names), then with the kit's cell models
-# (a) the top-level bench built with RT_GATE_LEVEL in Verilator runs
-# GLS_TEST (top_nominal) on the netlist, and (b) tb/gls/tb_gls_reset.sv in
-# Icarus starts it from unknown values, holds reset and checks that every
-# output is known from the last reset clock on.
-GLS_DIR  ?= /tmp/ribbon_trace_gls
-GLS_TEST ?= top_nominal
-GLS_OUT   = $(REL_OUT)/gls
-GLS_SYNTH = $(GLS_DIR)/results/sky130hd/ribbon_trace/default/1_2_yosys.v
+# make gls [GLS_BLOCK=ribbon_trace|hb_bridge]: the flow's synthesis step
+# alone, at the default parameter set, in GLS_DIR (or the netlist GLS_NETLIST
+# names), then with the kit's cell models (a) the block's top-level bench,
+# built with its gate-level define in Verilator, runs GLS_TEST on the netlist,
+# and (b) the block's reset bench in Icarus starts it from unknown values (every
+# flop and the data pins), holds reset, checks that every reset or control
+# output is known from the last reset clock on and runs bus traffic on it.
+# A synthesized netlist has no parameters and none of the RTL's internal
+# signals: the define swaps the bench's parameterised DUT for the netlist's
+# module, only a test at the default set can run on it, and the cover points
+# (bound to internal signals) are left out; a netlist's coverage is not
+# measured.
+#   ribbon_trace  RT_GATE_LEVEL, top_nominal, tb/gls/tb_gls_reset.sv,
+#                 results in $(BUILD)/gls
+#   hb_bridge     HB_GATE_LEVEL, hb_top_random_d16_b2_s1 (200 random rounds
+#                 with resets in operation), tb/gls/tb_gls_hb_reset.sv,
+#                 results in $(BUILD)/gls_hb_bridge
+# Verilator 5.052 at -O2 gives wrong read data on the ribbon_trace netlist
+# with the kit's cell models, where -O0 and the Liberty functions of the same
+# cells agree with the RTL: both netlists are built at -O0.
+GLS_BLOCK ?= ribbon_trace
+GLS_DIR   ?= /tmp/$(GLS_BLOCK)_gls
 GLS_NETLIST ?=
+
+# Per block: the test, the define that selects the netlist, the bench
+# sources, the reset bench (file tb/gls/NAME.sv, top NAME) and the results
+# folder under $(BUILD).
+gls_ribbon_trace_TEST  = top_nominal
+gls_ribbon_trace_DEF   = RT_GATE_LEVEL
+gls_ribbon_trace_SRCS  = $(filter-out tb/top/rt_top_cover.sv,$(TOP_SRCS))
+gls_ribbon_trace_RESET = tb_gls_reset
+gls_ribbon_trace_OUT   = gls
+gls_hb_bridge_TEST     = hb_top_random_d16_b2_s1
+gls_hb_bridge_DEF      = HB_GATE_LEVEL
+gls_hb_bridge_SRCS     = $(filter-out tb/hb_top/hb_top_cover.sv,$(HB_TOP_SRCS))
+gls_hb_bridge_RESET    = tb_gls_hb_reset
+gls_hb_bridge_OUT      = gls_hb_bridge
+
+GLS_TEST  ?= $(gls_$(GLS_BLOCK)_TEST)
+GLS_TB     = $($(GLS_TEST)_TOP)
+GLS_SRCS   = $(gls_$(GLS_BLOCK)_SRCS)
+GLS_RESET  = $(gls_$(GLS_BLOCK)_RESET)
+GLS_OUT    = $(REL_OUT)/$(gls_$(GLS_BLOCK)_OUT)
+GLS_SYNTH  = $(GLS_DIR)/results/sky130hd/$(GLS_BLOCK)/default/1_2_yosys.v
 gls_netlist = $(if $(GLS_NETLIST),$(GLS_NETLIST),$(GLS_SYNTH))
-# The cover points bind to the RTL's internal signals, which a netlist does
-# not have; coverage of a netlist is not measured. Verilator 5.052 at -O2
-# gives wrong read data on this netlist with the kit's cell models, where -O0
-# and the Liberty functions of the same cells agree with the RTL: build at -O0.
-GLS_SRCS   = $(filter-out tb/top/rt_top_cover.sv,$(TOP_SRCS))
 GLS_VFLAGS = $(filter-out -O2,$(SIM_VFLAGS)) -O0
+# A run passes on exit code 0 and a TEST PASSED line with no error, assertion
+# or TEST FAILED line; a missing log or exit code is a failure.
 gls_pass = [ "$$(cat $(1)/exit_code)" = 0 ] && grep -q '^TEST PASSED' $(1)/sim.log \
   && ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED|ERROR' $(1)/sim.log
+# The test's own pass check (its NAME_POST), in its run folder.
+gls_post = $(if $($(GLS_TEST)_POST),&& { ( $($(GLS_TEST)_POST) ) > post.log 2>&1; })
 
 .PHONY: gls
 gls:
 	$(call need_tool,$(VERILATOR),gls)
 	$(call need_tool,iverilog,gls)
 	$(call need_tool,vvp,gls)
-	@[ -n "$(TOP_SRCS)" ] && [ -n "$($(GLS_TEST)_ARGS)" ] || { echo "gls: FAILED: no test $(GLS_TEST)" >&2; exit 1; }
+	@[ -n "$(GLS_RESET)" ] || { echo "gls: FAILED: no gate-level checks for block $(GLS_BLOCK)" >&2; exit 1; }
+	@[ -n "$(GLS_SRCS)" ] && [ -n "$(GLS_TB)" ] && [ -n "$($(GLS_TEST)_ARGS)" ] || { echo "gls: FAILED: no test $(GLS_TEST)" >&2; exit 1; }
+	@[ -z "$(strip $($(GLS_TEST)_PARAMS))" ] || { echo "gls: FAILED: $(GLS_TEST) is not at the default set the netlist is" >&2; exit 1; }
+	@[ -f tb/gls/$(GLS_RESET).sv ] || { echo "gls: FAILED: no tb/gls/$(GLS_RESET).sv" >&2; exit 1; }
 	@for f in $(SC_MODELS); do [ -f $$f ] || { echo "gls: FAILED: no $$f" >&2; exit 1; }; done
 	@rm -rf $(GLS_OUT) && mkdir -p $(GLS_OUT)/top $(GLS_OUT)/reset
 	@$(call rtl_state,$(GLS_OUT)/rtl_state.txt)
 ifeq ($(GLS_NETLIST),)
 	$(call need_flow,gls)
-	@echo "gls: synthesis of the default set in $(GLS_DIR)"
+	@echo "gls: synthesis of $(GLS_BLOCK), default set, in $(GLS_DIR)"
 	@rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
 	@start=$$(date +%s); \
 	( cd $(GLS_DIR) && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/flow/config.mk WORK_HOME=$(GLS_DIR) \
-	    PNR_SET=default synth ) > $(GLS_OUT)/synth.log 2>&1 \
+	    PNR_SET=default PNR_BLOCK=$(GLS_BLOCK) synth ) > $(GLS_OUT)/synth.log 2>&1 \
 	  || { tail -n 30 $(GLS_OUT)/synth.log; echo "gls: FAILED: synthesis stopped" >&2; exit 1; }; \
 	echo "gls: synthesis took $$(( $$(date +%s) - start )) s"
 endif
 	@[ -s $(gls_netlist) ] || { echo "gls: FAILED: no netlist $(gls_netlist)" >&2; exit 1; }
-	@grep -q '^module ribbon_trace' $(gls_netlist) || { echo "gls: FAILED: no module ribbon_trace in $(gls_netlist)" >&2; exit 1; }
+	@grep -qE '^module $(GLS_BLOCK) ?\(' $(gls_netlist) || { echo "gls: FAILED: no module $(GLS_BLOCK) in $(gls_netlist)" >&2; exit 1; }
 	@echo "gls: netlist $(gls_netlist), $$(grep -c 'sky130_fd_sc_hd__' $(gls_netlist)) cell instances"
 	@echo "gls: (a) $(GLS_TEST) on the netlist in Verilator"
 	@start=$$(date +%s); \
-	$(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_OUT)/top/obj -o Vtb_top --top-module tb_top \
-	  +define+RT_GATE_LEVEL +define+FUNCTIONAL +define+UNIT_DELAY= \
+	$(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_OUT)/top/obj -o V$(GLS_TB) --top-module $(GLS_TB) \
+	  +define+$(gls_$(GLS_BLOCK)_DEF) +define+FUNCTIONAL +define+UNIT_DELAY= \
 	  $(SC_MODELS) $(gls_netlist) $(GLS_SRCS) > $(GLS_OUT)/top/build.log 2>&1 \
 	  || { tail -n 30 $(GLS_OUT)/top/build.log; echo "gls: FAILED: Verilator build" >&2; exit 1; }; \
 	echo "gls: build took $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); cd $(GLS_OUT)/top && { rc=0; timeout 3600 ./obj/Vtb_top \
+	@start=$$(date +%s); cd $(GLS_OUT)/top && { rc=0; timeout 3600 ./obj/V$(GLS_TB) \
 	  +verilator+seed+$($(GLS_TEST)_SEED) +verilator+rand+reset+2 +seed=$($(GLS_TEST)_SEED) \
 	  $($(GLS_TEST)_ARGS) > sim.log 2>&1 || rc=$$?; echo $$rc > exit_code; }; \
 	grep -E '^(checks|TEST|TARGET)' sim.log || true; \
 	echo "gls: simulation took $$(( $$(date +%s) - start )) s"; \
-	if $(call gls_pass,.); then echo "gls: (a) PASSED"; \
+	if $(call gls_pass,.) $(gls_post); then echo "gls: (a) PASSED"; \
 	else tail -n 20 sim.log; echo "gls: FAILED: $(GLS_TEST) on the netlist" >&2; exit 1; fi
 	@echo "gls: (b) reset from unknown values in Icarus"
-	@iverilog -g2012 -o $(GLS_OUT)/reset/tb_gls_reset.vvp -s tb_gls_reset -DFUNCTIONAL '-DUNIT_DELAY=#1' \
-	  $(SC_MODELS) $(gls_netlist) tb/gls/tb_gls_reset.sv > $(GLS_OUT)/reset/build.log 2>&1 \
+	@iverilog -g2012 -o $(GLS_OUT)/reset/$(GLS_RESET).vvp -s $(GLS_RESET) -DFUNCTIONAL '-DUNIT_DELAY=#1' \
+	  $(SC_MODELS) $(gls_netlist) tb/gls/$(GLS_RESET).sv > $(GLS_OUT)/reset/build.log 2>&1 \
 	  || { tail -n 30 $(GLS_OUT)/reset/build.log; echo "gls: FAILED: Icarus build" >&2; exit 1; }
-	@start=$$(date +%s); cd $(GLS_OUT)/reset && { rc=0; timeout 1800 vvp -n tb_gls_reset.vvp \
+	@start=$$(date +%s); cd $(GLS_OUT)/reset && { rc=0; timeout 1800 vvp -n $(GLS_RESET).vvp \
 	  > sim.log 2>&1 || rc=$$?; echo $$rc > exit_code; }; \
 	grep -E '^(checks|TEST)' sim.log || true; \
 	echo "gls: simulation took $$(( $$(date +%s) - start )) s"; \
 	if $(call gls_pass,.); then echo "gls: (b) PASSED"; \
-	else grep -m 20 ERROR sim.log; tail -n 5 sim.log; echo "gls: FAILED: reset from unknown values" >&2; exit 1; fi
+	else grep -m 20 ERROR sim.log || true; tail -n 5 sim.log; echo "gls: FAILED: reset from unknown values" >&2; exit 1; fi
 	@echo "gls: PASSED"

@@ -58,6 +58,8 @@ module tb_hb_top
   assign bus_data = host.data_oe ? host.data : (hb_data_oe ? hb_data_out : float_data);
   always @(posedge clk) float_data <= DATA_W'({$urandom, $urandom});
 
+  // A synthesized netlist has no parameters: its test defines HB_GATE_LEVEL.
+`ifndef HB_GATE_LEVEL
   hb_bridge #(
       .DATA_W    (DATA_W),
       .ADDR_W    (ADDR_W),
@@ -91,6 +93,35 @@ module tb_hb_top
       .o_irq       (irq),
       .i_err_clr   (err_clr)
   );
+`else
+  hb_bridge dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_hb_cs_n   (host.cs_n),
+      .i_hb_rd_n   (host.rd_n),
+      .i_hb_wr_n   (host.wr_n),
+      .i_hb_addr   (host.addr),
+      .i_hb_data   (bus_data),
+      .o_hb_rdy_n  (hb_rdy_n),
+      .o_hb_data   (hb_data_out),
+      .o_hb_data_oe(hb_data_oe),
+      .o_wb_cyc    (mem.cyc),
+      .o_wb_stb    (mem.stb),
+      .o_wb_we     (mem.we),
+      .o_wb_adr    (mem.adr),
+      .o_wb_sel    (mem.sel),
+      .o_wb_dat    (mem.dat_w),
+      .i_wb_dat    (mem.dat_r),
+      .i_wb_ack    (mem.ack),
+      .i_wb_err    (mem.err),
+      .i_wb_timeout(wb_timeout),
+      .o_err_cause (err_cause),
+      .o_err_addr  (err_addr),
+      .o_bad_cycles(bad_cycles),
+      .o_irq       (irq),
+      .i_err_clr   (err_clr)
+  );
+`endif
 
 `ifdef HB_SYS
   // ---------------------------------------------------------------- system test
@@ -409,6 +440,28 @@ module tb_hb_top
 
   // Wait until the bridge has nothing in flight and the model agrees.
   task automatic drain();
+    serve(SRV_DRAIN, null);
+  endtask
+
+  function automatic hbus_cycle new_cycle(bit write, int unsigned word, logic [31:0] value,
+                                          logic [3:0] lanes = 4'hF);
+    hbus_cycle c = new();
+    c.nominal(write, 32'(word % ADDR_SPAN), value & DMASK);
+    c.lanes = lanes & ((4'h1 << LANES) - 1);
+    return c;
+  endfunction
+
+  // One process runs every host cycle and every drain, so that their bodies
+  // exist once: Verilator inlines a task at each of its calls.
+  typedef enum int {
+    SRV_RUN,
+    SRV_DRAIN
+  } srv_op_e;
+  mailbox #(hbus_cycle) srv_req_mb = new();
+  mailbox #(srv_op_e) srv_op_mb = new();
+  mailbox #(bit) srv_done_mb = new();
+
+  task automatic serve_drain();
     int unsigned guard = 0;
     while ((mdl.queue.size() != 0 || mdl.access || mdl.hstate != H_IDLE) && guard < 20000) begin
       @(posedge clk);
@@ -420,20 +473,35 @@ module tb_hb_top
     match_accesses();
   endtask
 
-  function automatic hbus_cycle new_cycle(bit write, int unsigned word, logic [31:0] value,
-                                          logic [3:0] lanes = 4'hF);
-    hbus_cycle c = new();
-    c.nominal(write, 32'(word % ADDR_SPAN), value & DMASK);
-    c.lanes = lanes & ((4'h1 << LANES) - 1);
-    return c;
-  endfunction
+  initial begin
+    forever begin
+      srv_op_e   op;
+      hbus_cycle c;
+      srv_op_mb.get(op);
+      srv_req_mb.get(c);
+      if (op == SRV_RUN) begin
+        host.run_cycle(c);
+        host_done_q.push_back(c);
+        match_strobes();
+        match_accesses();
+      end else begin
+        serve_drain();
+      end
+      srv_done_mb.put(1'b1);
+    end
+  end
+
+  task automatic serve(input srv_op_e op, input hbus_cycle c);
+    bit done;
+    srv_op_mb.put(op);
+    srv_req_mb.put(c);
+    srv_done_mb.get(done);
+  endtask
 
   task automatic run(input hbus_cycle c);
-    host.run_cycle(c);
-    host_done_q.push_back(c);
-    match_strobes();
-    match_accesses();
+    serve(SRV_RUN, c);
   endtask
+
 
   task automatic host_write(input int unsigned word, input logic [31:0] value,
                             input logic [3:0] lanes = 4'hF);
@@ -977,19 +1045,19 @@ module tb_hb_top
   endtask
 `endif
 
-  // Every directed case in one run.
-  task automatic t_directed();
-    t_basic();
-    t_waits();
-    t_errors();
-    t_timeout();
-    t_bad();
-    t_queue();
-    t_full_end();
-    t_chained();
-    t_abandon();
-    t_reset();
-  endtask
+  // Every directed case in one run, in this order.
+  localparam string DIRECTED[10] = '{
+      "basic",
+      "waits",
+      "errors",
+      "timeout",
+      "bad",
+      "queue",
+      "full_end",
+      "chained",
+      "abandon",
+      "reset"
+  };
 
   // ---------------------------------------------------------------- run
   initial begin
@@ -1001,6 +1069,7 @@ module tb_hb_top
 
   initial begin
     int unsigned seed = 1;
+    string run_list[$];
     n_checks = 0;
     rt_state = 0;
     rt_run = 0;
@@ -1032,25 +1101,30 @@ module tb_hb_top
     mem.log_q.delete();
     #2 rst_n = 1'b1;
     host.idle(3);
-    case (test_name)
-      "basic": t_basic();
-      "waits": t_waits();
-      "errors": t_errors();
-      "timeout": t_timeout();
-      "bad": t_bad();
-      "bad_sat": t_bad_sat();
-      "queue": t_queue();
-      "full_end": t_full_end();
-      "chained": t_chained();
-      "abandon": t_abandon();
-      "reset": t_reset();
-      "random": t_random();
+    // Each case is called from one place only: Verilator inlines every task
+    // at each call, and the directed run would otherwise hold two copies.
+    if (test_name == "directed") foreach (DIRECTED[k]) run_list.push_back(DIRECTED[k]);
+    else run_list.push_back(test_name);
+    foreach (run_list[k]) begin
+      case (run_list[k])
+        "basic": t_basic();
+        "waits": t_waits();
+        "errors": t_errors();
+        "timeout": t_timeout();
+        "bad": t_bad();
+        "bad_sat": t_bad_sat();
+        "queue": t_queue();
+        "full_end": t_full_end();
+        "chained": t_chained();
+        "abandon": t_abandon();
+        "reset": t_reset();
+        "random": t_random();
 `ifdef HB_SYS
 "sys": t_sys();
 `endif
-      "directed": t_directed();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+        default: fail($sformatf("unknown test %s", run_list[k]));
+      endcase
+    end
     drain();
     host.idle(4);
     match_strobes();
