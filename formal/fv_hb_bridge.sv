@@ -1,17 +1,17 @@
-// Formal wrapper of hb_bridge (doc/hb_bridge.rst, Verification): the four
-// block properties, observed at the top-level ports only. CHECK selects the
-// property a task proves: 1 one access per host cycle, 2 rdy_n only after the
-// answer, 3 the wait-state bound, 4 the Wishbone master protocol.
-module fv_hb_bridge #(
+// Formal wrapper of hb_bridge (hb_bridge specification, Verification): the
+// four block properties at the top-level ports, i_wb_timeout free, and the
+// invariants on the design's state that make them inductive. CHECK selects the
+// property: 1 one access per host cycle, 2 rdy_n only after the answer, 3 the
+// wait-state bound, 4 the Wishbone master (0: the invariants only).
+module fv_hb_bridge
+  import hb_pkg::*;
+#(
     parameter  int unsigned        DATA_W     = 8,
     parameter  int unsigned        ADDR_W     = 2,
     parameter  logic        [31:0] WB_BASE    = 32'h0000_0100,
     parameter  int unsigned        WBUF_DEPTH = 2,
     parameter  logic        [31:0] ERR_VALUE  = 32'hDEAD_BEEF,
     parameter  int unsigned        CHECK      = 1,
-    // 0: i_wb_timeout is free; N: the environment keeps it at most N (and
-    // not 0, which means 256)
-    parameter  int unsigned        TMO_MAX    = 0,
     localparam int unsigned        LANES      = DATA_W / 8
 ) (
     input logic              i_clk,
@@ -30,7 +30,9 @@ module fv_hb_bridge #(
   localparam int unsigned ENTRIES = (WBUF_DEPTH == 0) ? 1 : WBUF_DEPTH;
   localparam int unsigned LANE_SH = (LANES == 4) ? 2 : ((LANES == 2) ? 1 : 0);
   localparam int unsigned CNT_W = 6;  // host-cycle and access counters, differences only
-  localparam int unsigned WAIT_W = 12;  // wait states: (8 + 1) x 258 + 1 fits
+  // Wait states: the bound (N + 1) x (T_eff + 2) + 1 with N up to ENTRIES + 1
+  // is at most 10 x 258 + 1 = 2581.
+  localparam int unsigned WAIT_W = 12;
 
   logic              hb_rdy_n;
   logic [DATA_W-1:0] hb_data;
@@ -252,6 +254,161 @@ module fv_hb_bridge #(
     end
   end
 
+  // ------------------------------------------------------------ invariants
+  // Strengthening invariants for the k-induction: the observers above tied to
+  // the design's state, read by hierarchical reference. They are proven with
+  // the properties (so they hold in every reachable state) and constrain no
+  // input; with them each property is inductive in a few clocks, whatever the
+  // length of the accesses.
+  localparam bit POSTED = (WBUF_DEPTH != 0);
+  localparam int unsigned PTR_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+  hb_host_state_e                  host_state;
+  hb_req_t                         host_cmd;
+  hb_req_t                         q_entry    [ENTRIES];
+  logic           [     PTR_W-1:0] q_rd_ptr;
+  logic           [     PTR_W-1:0] q_wr_ptr;
+  logic           [HB_COUNT_W-1:0] q_count;
+  logic           [  HB_TMO_W-1:0] m_wait;
+  logic           [  HB_TMO_W-1:0] m_teff;
+  assign host_state = u_dut.u_host.state_r;
+  assign host_cmd   = u_dut.u_host.cmd_r;
+  assign q_rd_ptr   = u_dut.u_wbuf.rd_ptr_r;
+  assign q_wr_ptr   = u_dut.u_wbuf.wr_ptr_r;
+  assign q_count    = u_dut.u_wbuf.count_r;
+  assign m_wait     = u_dut.u_master.wait_r;
+  assign m_teff     = hb_tmo_eff(u_dut.u_master.tmo_r);
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    assign q_entry[i] = u_dut.u_wbuf.entry_r[i];
+  end
+
+  // The host cycle's own request is outside the queue (first strobe sample,
+  // or kept in ISSUE while the queue is full).
+  logic host_busy;  // ISSUE or WAIT: the strobe is held
+  logic own_out;
+  assign host_busy = (host_state == HOST_ISSUE) || (host_state == HOST_WAIT);
+  assign own_out   = (host_state == HOST_IDLE) || (host_state == HOST_ISSUE);
+
+  // Queue shape: the write pointer is count entries past the read pointer;
+  // the last entry is the one before the write pointer. Every entry held is a
+  // posted write, but for the request the host waits on, which is the last.
+  logic [PTR_W:0] q_wr_sum;
+  logic [PTR_W-1:0] q_wr_exp;
+  logic [PTR_W-1:0] q_last_ptr;
+  logic q_shape_ok;
+  logic q_kinds_ok;
+  hb_req_t q_last;
+  always_comb begin
+    q_wr_sum   = {1'b0, q_rd_ptr} + (PTR_W + 1)'(q_count);
+    q_wr_exp   = (32'(q_wr_sum) >= ENTRIES) ? PTR_W'(32'(q_wr_sum) - ENTRIES) : PTR_W'(q_wr_sum);
+    q_last_ptr = (q_wr_ptr == '0) ? PTR_W'(ENTRIES - 1) : q_wr_ptr - 1'b1;
+    q_last     = q_entry[0];
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (32'(q_last_ptr) == i) q_last = q_entry[i];
+    end
+    q_shape_ok = (32'(q_count) <= ENTRIES) && (32'(q_rd_ptr) < ENTRIES) &&
+        (32'(q_wr_ptr) < ENTRIES) && (q_wr_ptr == q_wr_exp);
+    q_kinds_ok = 1'b1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      // Entry i is held if it is fewer than count entries past the head.
+      if (((i >= 32'(q_rd_ptr)) ? (i - 32'(q_rd_ptr)) : (i + ENTRIES - 32'(q_rd_ptr))) <
+          32'(q_count)) begin
+        if (!q_entry[i].we && !((host_state == HOST_WAIT) && (32'(q_last_ptr) == i))) begin
+          q_kinds_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Bound budget. Of the cycle's set (the N requests ahead and its own),
+  // set_started accesses have started, each given T_eff + 2 clocks of the
+  // bound; the running one has rem_running of them left (its CYC clocks after
+  // this one and the idle clock after its end). Until rdy_n is released, the
+  // waits so far and rem_running fit set_started x (T_eff + 2) + 1: a larger
+  // timeout later only widens the budget, and each start adds T_eff + 2.
+  logic [ CNT_W-1:0] set_unstarted;
+  logic [ CNT_W-1:0] set_started;
+  logic [WAIT_W-1:0] rem_running;
+  logic [WAIT_W-1:0] budget_started;
+  assign set_unstarted = CNT_W'(q_count) - CNT_W'(wb_cyc) + CNT_W'(own_out);
+  assign set_started   = n_ahead + CNT_W'(1) - set_unstarted;
+  assign rem_running   = wb_cyc ? (WAIT_W'(m_teff) - WAIT_W'(m_wait) + WAIT_W'(1)) : '0;
+  always_comb begin
+    budget_started = WAIT_W'(1);
+    for (int k = 1; k <= int'(ENTRIES) + 2; k++) begin
+      if (k <= int'(set_started)) budget_started = budget_started + t_plus2;
+    end
+  end
+
+  always_comb begin
+    if (!first_clk_r && i_rst_n) begin
+      // The wrapper's pin registers are the design's.
+      a_hb_inv_pins :
+      assert (s_cs_r == u_dut.u_host.cs_r && s_rd_r == u_dut.u_host.rd_r &&
+              s_wr_r == u_dut.u_host.wr_r && s_addr_r == u_dut.u_host.addr_r);
+      // Host unit: rdy_n exact; no cycle is abandoned, as the host holds
+      // each strobe until ready; IDLE only after a sample without strobe.
+      a_hb_inv_rdy_exact : assert (hb_rdy_n == !((host_state == HOST_READY) && s_strobe));
+      a_hb_inv_not_gone : assert (!u_dut.u_host.gone_r);
+      a_hb_inv_idle_gap : assert ((host_state == HOST_IDLE) == !p_strobe_r);
+      a_hb_inv_gap_rdy : assert (p_strobe_r || rdy_n_prev_r);
+      if (host_busy) begin
+        a_hb_inv_busy : assert (s_strobe && !ready_seen_r && rdy_n_prev_r);
+        // The kept request is the cycle's own.
+        a_hb_inv_cmd :
+        assert (cyc_good_r && host_cmd.badr == cyc_badr_r && host_cmd.we == !cyc_read_r &&
+                cyc_waited_r == !(POSTED && host_cmd.we));
+      end
+      if (host_state == HOST_WAIT) begin
+        a_hb_inv_wait_kind : assert (!(POSTED && host_cmd.we));
+        // The request waited on is in the queue, the last entry.
+        a_hb_inv_wait_own :
+        assert (q_count != '0 && q_last.we == host_cmd.we && q_last.badr == host_cmd.badr);
+      end
+      if (ready_seen_r) begin
+        a_hb_inv_seen : assert ((host_state == HOST_READY) && s_strobe);
+      end
+      if (released_r && p_strobe_r) begin
+        a_hb_inv_released : assert (host_state == HOST_READY);
+      end
+      a_hb_inv_class : assert ((!cyc_read_r || cyc_waited_r) && (!cyc_waited_r || cyc_good_r));
+      a_hb_inv_align : assert ((cyc_badr_r[1:0] & 2'(LANES - 1)) == 2'b00);
+      // Queue.
+      a_hb_inv_q_shape : assert (q_shape_ok);
+      a_hb_inv_q_kinds : assert (q_kinds_ok);
+      if (!POSTED) begin
+        a_hb_inv_q_np : assert (q_count == HB_COUNT_W'(host_state == HOST_WAIT));
+      end
+      // Master: the wrapper's access clock and timeout are the master's.
+      if (wb_cyc) begin
+        a_hb_inv_m_count : assert (q_count != '0);
+        a_hb_inv_m_wait : assert (m_wait <= m_teff && m_teff <= teff_max_r);
+        if (cyc_prev_r) begin
+          a_hb_inv_m_run : assert (acc_clk_r == m_wait && acc_teff_r == m_teff);
+        end else begin
+          a_hb_inv_m_start : assert (m_wait == '0 && m_teff == teff_prev_r);
+        end
+      end
+      a_hb_inv_teff_max : assert (teff_max_r != '0 && teff_max_r <= 9'd256);
+      // Counters since reset against the queue; N is at most the queue's size.
+      a_hb_inv_ahead : assert (n_ahead <= CNT_W'(ENTRIES));
+      a_hb_inv_n_end :
+      assert (n_good_r - n_end_r - CNT_W'(acc_end_seen) ==
+              CNT_W'(q_count) + CNT_W'(host_state == HOST_ISSUE));
+      a_hb_inv_n_start :
+      assert (n_good_r - n_start_r == CNT_W'(q_count) - CNT_W'(wb_cyc && cyc_prev_r) +
+              CNT_W'(host_state == HOST_ISSUE));
+      // Until released, the waits so far and the clocks left fit the budget
+      // (summed one bit wider than the counter, so the sum cannot wrap).
+      if (s_strobe && host_state != HOST_READY) begin
+        a_hb_inv_budget :
+        assert (set_unstarted <= n_ahead + CNT_W'(1) &&
+                (WAIT_W + 1)'(waits_now) + (WAIT_W + 1)'(rem_running) <=
+                (WAIT_W + 1)'(budget_started));
+      end
+    end
+  end
+
   // ------------------------------------------------------------ environment
   always_comb begin
     if (first_clk_r) assume (!i_rst_n);
@@ -260,7 +417,6 @@ module fv_hb_bridge #(
       // of this strobe yet (rdy_n of clocks up to n-1): sample n+1 keeps it.
       assume (pin_strobe);
     end
-    if (TMO_MAX != 0) assume (i_wb_timeout != 0 && 32'(i_wb_timeout) <= TMO_MAX);
   end
 
   // ------------------------------------------------------------ properties
@@ -355,6 +511,10 @@ module fv_hb_bridge #(
       c_read_released : cover (rdy_fall && cyc_read_r);
       c_timeout_end : cover (acc_end_now && !i_wb_ack && !i_wb_err);
       c_queue_full : cover (n_unstarted == CNT_W'(ENTRIES));
+      // The timeout input changes while an access runs on its latched value.
+      c_timeout_moves : cover (wb_cyc && cyc_prev_r && teff_in != acc_teff_r);
+      // A host cycle takes exactly the bound.
+      c_bound_met : cover (s_strobe && rdy_fall && waits_now == w_max);
     end
   end
 

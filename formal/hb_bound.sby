@@ -1,28 +1,34 @@
-# hb_bridge, property 3 of doc/hb_bridge.rst (Verification), at the ports:
-# the wait states of every host cycle are at most
-# (N + 1) x (T_eff + 2) + 1, N the requests ahead at its first strobe sample,
-# T_eff the largest effective timeout since reset. The host holds each strobe
-# until it sees ready.
-# Posted (WBUF_DEPTH 2) and not posted (0), DATA_W 8 and 16; the environment
-# keeps i_wb_timeout at 1 to 3 (TMO_MAX), so an access lasts at most 4 clocks.
-# Run from build/formal (formal/formal.mk).
+# hb_bridge property 3 (hb_bridge specification, Verification), at the ports: every
+# host cycle has at most (N + 1) x (T_eff + 2) + 1 wait states, N the requests ahead
+# at its first strobe sample, T_eff the largest effective timeout since reset. Sets
+# below; the host holds each strobe until it sees ready; i_wb_timeout free (0 to 255,
+# changing at any clock). smtbmc k-induction (depth 4). Run from build/formal.
 [tasks]
-prove_b2 prove b2
-prove_b0 prove b0
-prove_b2_w16 prove b2_w16
+# Sets (DATA_W, ADDR_W, WBUF_DEPTH; WB_BASE 0x100): default (16, 4, 2), widest
+# (32, 16, 8), DATA_W 8 posted (8, 2, 2), narrowest with writes not posted (8, 1, 0).
+prove_b2_w16 b2_w16
+prove_b8_w32 b8_w32
+prove_b2 b2
+prove_b0 b0
 
 [options]
-prove: mode prove
+mode prove
+depth 4
 
 [engines]
-prove: abc pdr
+# The invariants make every property inductive within 4 clocks, however long the
+# accesses; a search for an invariant (abc pdr) had not closed with the timeout free.
+smtbmc yices
 
 [script]
-b2: read_slang -DSYNTHESIS -G CHECK=3 -G TMO_MAX=3 -G WBUF_DEPTH=2 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
-b0: read_slang -DSYNTHESIS -G CHECK=3 -G TMO_MAX=3 -G WBUF_DEPTH=0 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
-b2_w16: read_slang -DSYNTHESIS -G CHECK=3 -G TMO_MAX=3 -G WBUF_DEPTH=2 -G DATA_W=16 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b2_w16: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=16 -G ADDR_W=4 -G WBUF_DEPTH=2 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b8_w32: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=32 -G ADDR_W=16 -G WBUF_DEPTH=8 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b2: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=8 -G ADDR_W=2 -G WBUF_DEPTH=2 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b0: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=8 -G ADDR_W=1 -G WBUF_DEPTH=0 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
 prep -top fv_hb_bridge
-# Don't-care constants of the design become free values.
+# Out-of-range part selects ($shiftx) and don't-care constants of the design
+# become free values.
+techmap t:$shiftx
 setundef -anyseq
 
 [files]
