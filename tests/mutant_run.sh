@@ -2,13 +2,13 @@
 # Applies mutant ID of TABLE to a copy of the tree under OUT/ID and runs its
 # test there; prints one line: KILLED, SURVIVED or ERROR (no kill: a build
 # error, a time-out, a stale table line or a crash).
-# usage: tests/mutant_run.sh TABLE ID OUT TIMEOUT_S VFLAGS
+# usage: tests/mutant_run.sh OUT TIMEOUT_S VFLAGS TABLE ID
 set -euo pipefail
-table=$1
-id=$2
-out=$3
-limit=$4
-vflags=$5
+out=$1
+limit=$2
+vflags=$3
+table=$4
+id=$5
 
 report() {
   echo "mutant $id: $1"

@@ -1,9 +1,12 @@
-# Mutants: the one-line RTL faults of tests/cases/mutants.tsv, each applied
-# to a copy of the tree under $(BUILD)/mutants and run against the test that
-# must catch it (tests/mutant_run.sh). It fails on a survivor that is not
-# waived, on more than two waivers, and on any mutant whose build or run
-# cannot decide (a build error, a time-out, a stale table line or a crash).
-MUT_TABLE   ?= tests/cases/mutants.tsv
+# Mutants: the one-line RTL faults of each block's table (tests/cases/
+# mutants.tsv for ribbon-trace, tests/cases/hb_mutants.tsv for hb_bridge),
+# each applied to a copy of the tree under $(BUILD)/mutants and run against
+# the test that must catch it (tests/mutant_run.sh). It fails on a table
+# that is not 30 faults, 15 in control and 15 in datapath; on a survivor
+# that is not waived; on more than two waivers in a table; and on any mutant
+# whose build or run cannot decide (a build error, a time-out, a stale table
+# line or a crash).
+MUT_TABLES  ?= tests/cases/mutants.tsv tests/cases/hb_mutants.tsv
 MUT_DIR     := $(BUILD)/mutants
 MUT_COUNT   := 30
 MUT_WAIVE_MAX := 2
@@ -13,27 +16,32 @@ MUT_TIMEOUT ?= 1500
 # Mutant builds need no coverage counters.
 MUT_VFLAGS  := $(SIM_VFLAGS)
 
+# The rows of the tables, without comments and headers: table, then the row.
+mut_rows = awk -F'\t' '!/^\#/ && !/^$$/ && $$1 != "id" { print FILENAME "\t" $$0 }' $(MUT_TABLES)
+
 .PHONY: mutants
 
 mutants: tools-test
-	@[ -f $(MUT_TABLE) ] || { echo "mutants: $(MUT_TABLE) missing" >&2; exit 1; }
+	@for t in $(MUT_TABLES); do [ -f $$t ] || { echo "mutants: $$t missing" >&2; exit 1; }; done
 	@rm -rf $(MUT_DIR) && mkdir -p $(MUT_DIR)
-	@awk -F'\t' -v want=$(MUT_COUNT) -v wmax=$(MUT_WAIVE_MAX) -v tests=" $(TESTS) " ' \
+	@for t in $(MUT_TABLES); do \
+	awk -F'\t' -v want=$(MUT_COUNT) -v wmax=$(MUT_WAIVE_MAX) -v tests=" $(TESTS) " -v table=$$t ' \
 	  /^#/ || /^$$/ { next } \
 	  $$1 == "id" { next } \
-	  NF < 7 || NF > 8 { print "mutants: line " NR " has " NF " columns" > "/dev/stderr"; bad = 1; next } \
+	  NF < 7 || NF > 8 { print "mutants: " table " line " NR " has " NF " columns" > "/dev/stderr"; bad = 1; next } \
 	  { n++; cls[$$2]++; if (index(tests, " " $$7 " ") == 0) { \
 	      print "mutants: " $$1 ": test " $$7 " is not registered" > "/dev/stderr"; bad = 1 } \
-	    if (seen[$$1]++) { print "mutants: id " $$1 " twice" > "/dev/stderr"; bad = 1 } \
 	    if (NF == 8 && $$8 != "") waived++ } \
 	  END { \
-	    if (n != want) { print "mutants: " n " mutants in the table, not " want > "/dev/stderr"; bad = 1 } \
+	    if (n != want) { print "mutants: " table ": " n " mutants, not " want > "/dev/stderr"; bad = 1 } \
 	    if (cls["control"] != want / 2 || cls["datapath"] != want / 2) { \
-	      print "mutants: " cls["control"] + 0 " control and " cls["datapath"] + 0 " datapath, not " want / 2 " each" > "/dev/stderr"; bad = 1 } \
-	    if (waived > wmax) { print "mutants: " waived " waivers, at most " wmax > "/dev/stderr"; bad = 1 } \
-	    exit bad }' $(MUT_TABLE)
-	@awk -F'\t' '!/^#/ && !/^$$/ && $$1 != "id" { print $$1 }' $(MUT_TABLE) > $(MUT_DIR)/ids.txt
-	@tests=$$(awk -F'\t' '!/^#/ && !/^$$/ && $$1 != "id" { print $$7 }' $(MUT_TABLE) | sort -u); \
+	      print "mutants: " table ": " cls["control"] + 0 " control and " cls["datapath"] + 0 " datapath, not " want / 2 " each" > "/dev/stderr"; bad = 1 } \
+	    if (waived > wmax) { print "mutants: " table ": " waived " waivers, at most " wmax > "/dev/stderr"; bad = 1 } \
+	    exit bad }' $$t || exit 1; done
+	@$(mut_rows) | awk -F'\t' '{ print $$1 " " $$2 }' > $(MUT_DIR)/ids.txt
+	@dup=$$(awk '{ print $$2 }' $(MUT_DIR)/ids.txt | sort | uniq -d); \
+	[ -z "$$dup" ] || { echo "mutants: ids in more than one row:" $$dup >&2; exit 1; }
+	@tests=$$($(mut_rows) | awk -F'\t' '{ print $$8 }' | sort -u); \
 	for t in $$tests; do \
 	  if [ "$$(cat $(BUILD)/test/run/$$t/result 2>/dev/null)" != PASS ]; then \
 	    $(MAKE) --no-print-directory $(BUILD)/test/run/$$t/result >/dev/null || true; fi; \
@@ -42,19 +50,28 @@ mutants: tools-test
 	done; \
 	echo "mutants: the catching tests pass on the unchanged RTL: $$(echo $$tests | wc -w)"
 	@echo "mutants: running $$(wc -l < $(MUT_DIR)/ids.txt) mutants, $(MUT_JOBS) at a time"
-	@xargs -P $(MUT_JOBS) -I{} bash tests/mutant_run.sh $(MUT_TABLE) {} $(MUT_DIR) \
-	  $(MUT_TIMEOUT) "$(MUT_VFLAGS)" < $(MUT_DIR)/ids.txt | tee $(MUT_DIR)/results.txt
-	@awk -F'\t' '!/^#/ && !/^$$/ && $$1 != "id" && $$8 != "" { print $$1 }' $(MUT_TABLE) \
-	  > $(MUT_DIR)/waived.txt
+	@xargs -P $(MUT_JOBS) -L 1 bash tests/mutant_run.sh $(MUT_DIR) $(MUT_TIMEOUT) "$(MUT_VFLAGS)" \
+	  < $(MUT_DIR)/ids.txt | tee $(MUT_DIR)/results.txt
+	@$(mut_rows) | awk -F'\t' '$$9 != "" { print $$2 }' > $(MUT_DIR)/waived.txt
 	@sort -o $(MUT_DIR)/results.txt $(MUT_DIR)/results.txt; \
-	total=$$(wc -l < $(MUT_DIR)/ids.txt); \
-	got=$$(wc -l < $(MUT_DIR)/results.txt); \
-	killed=$$(grep -c ': KILLED' $(MUT_DIR)/results.txt || true); \
-	errors=$$(grep -c ': ERROR' $(MUT_DIR)/results.txt || true); \
-	survivors=$$(sed -n 's/^mutant \([^:]*\): SURVIVED.*/\1/p' $(MUT_DIR)/results.txt); \
-	unwaived=""; for s in $$survivors; do grep -qx "$$s" $(MUT_DIR)/waived.txt || unwaived="$$unwaived $$s"; done; \
-	echo "mutants: $$killed killed, $$(echo $$survivors | wc -w) survived ($$(echo $$unwaived | wc -w) not waived), $$errors error(s), of $$total"; \
-	[ "$$got" -eq "$$total" ] || { echo "mutants: $$((total - got)) mutant(s) gave no result" >&2; exit 1; }; \
-	[ "$$errors" -eq 0 ] || { echo "mutants: FAILED, errors are no kills" >&2; exit 1; }; \
-	[ -z "$$unwaived" ] || { echo "mutants: FAILED, survivors:$$unwaived" >&2; exit 1; }; \
+	fail=0; \
+	for t in $(MUT_TABLES); do \
+	  ids=$$(awk -v t=$$t '$$1 == t { print $$2 }' $(MUT_DIR)/ids.txt); \
+	  total=0; got=0; killed=0; errors=0; survivors=""; \
+	  for i in $$ids; do \
+	    total=$$((total + 1)); r=$$(grep "^mutant $$i: " $(MUT_DIR)/results.txt || true); \
+	    case "$$r" in \
+	      "") ;; \
+	      *": KILLED"*) got=$$((got + 1)); killed=$$((killed + 1));; \
+	      *": SURVIVED"*) got=$$((got + 1)); survivors="$$survivors $$i";; \
+	      *) got=$$((got + 1)); errors=$$((errors + 1));; \
+	    esac; \
+	  done; \
+	  unwaived=""; for s in $$survivors; do grep -qx "$$s" $(MUT_DIR)/waived.txt || unwaived="$$unwaived $$s"; done; \
+	  echo "mutants: $$t: $$killed killed, $$(echo $$survivors | wc -w) survived ($$(echo $$unwaived | wc -w) not waived), $$errors error(s), of $$total"; \
+	  [ "$$got" -eq "$$total" ] || { echo "mutants: $$t: $$((total - got)) mutant(s) gave no result" >&2; fail=1; }; \
+	  [ "$$errors" -eq 0 ] || { echo "mutants: $$t: errors are no kills" >&2; fail=1; }; \
+	  [ -z "$$unwaived" ] || { echo "mutants: $$t: survivors:$$unwaived" >&2; fail=1; }; \
+	done; \
+	[ "$$fail" -eq 0 ] || { echo "mutants: FAILED" >&2; exit 1; }; \
 	echo "mutants: passed"
