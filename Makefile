@@ -96,7 +96,14 @@ $(1)_SEED  ?= 1
 $(1)_FLIST ?= $(RTL_F)
 ifeq ($$(filter $$($(1)_BUILD),$$(DEFINED_BUILDS)),)
 DEFINED_BUILDS += $$($(1)_BUILD)
-$(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(1)_FLIST),$$(shell cat $$(f)))
+# The build's options and inputs, rewritten only when they change, so that a
+# build made with other flags (coverage or not) or sources is made again.
+$(BUILD)/test/bin/$$($(1)_BUILD)/options.txt: FORCE
+	@mkdir -p $$(@D)
+	@echo '$(VFLAGS) $$(if $$($(1)_TRACE),--trace) $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) $$($(1)_FLIST) $$($(1)_SRCS)' > $$@.new
+	@if cmp -s $$@.new $$@; then rm -f $$@.new; else mv $$@.new $$@; fi
+$(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(1)_FLIST),$$(shell cat $$(f))) \
+    $(BUILD)/test/bin/$$($(1)_BUILD)/options.txt
 	@mkdir -p $$(@D)
 	@echo "build: $$($(1)_BUILD)"
 	@$(VERILATOR) $(VFLAGS) $$(if $$($(1)_TRACE),--trace) --Mdir $$(@D) -o V$$($(1)_TOP) \
@@ -147,6 +154,9 @@ run-%:
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: FORCE
+FORCE:
 
 # ---------------------------------------------------------------- coverage
 include tb/coverage.mk
