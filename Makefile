@@ -100,8 +100,9 @@ DEFINED_BUILDS += $$($(1)_BUILD)
 # build made with other flags (coverage or not) or sources is made again.
 $(BUILD)/test/bin/$$($(1)_BUILD)/options.txt: FORCE
 	@mkdir -p $$(@D)
-	@echo '$(VFLAGS) $$(if $$($(1)_TRACE),--trace) $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) $$($(1)_FLIST) $$($(1)_SRCS)' > $$@.new
-	@if cmp -s $$@.new $$@; then rm -f $$@.new; else mv $$@.new $$@; fi
+	@tmp=$$@.$$$$$$$$; \
+	echo '$(VFLAGS) $$(if $$($(1)_TRACE),--trace) $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) $$($(1)_FLIST) $$($(1)_SRCS)' > $$$$tmp; \
+	if cmp -s $$$$tmp $$@; then rm -f $$$$tmp; else mv $$$$tmp $$@; fi
 $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(1)_FLIST),$$(shell cat $$(f))) \
     $(BUILD)/test/bin/$$($(1)_BUILD)/options.txt
 	@mkdir -p $$(@D)
@@ -146,11 +147,16 @@ test: tools-test
 	echo "test: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# Run one test: make run-NAME
-run-%:
-	@rm -f $(BUILD)/test/run/$*/result
-	@$(MAKE) --no-print-directory $(BUILD)/test/run/$*/result
-	@grep -q PASS $(BUILD)/test/run/$*/result
+# Run one test: make run-NAME. The build is a prerequisite here, so that
+# `make -j run-A run-B` of two tests of one build makes it once.
+define run_rule
+.PHONY: run-$(1)
+run-$(1): $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
+	@rm -f $(BUILD)/test/run/$(1)/result
+	@$(MAKE) --no-print-directory $(BUILD)/test/run/$(1)/result
+	@grep -q PASS $(BUILD)/test/run/$(1)/result
+endef
+$(foreach t,$(TESTS),$(eval $(call run_rule,$(t))))
 
 clean:
 	rm -rf $(BUILD)
