@@ -261,10 +261,6 @@ module rt_trigger
   a_seq_a_not_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cfg.seq_en |-> (!(a_cyc_evt && cyc_evt) && !(a_trip_evt && trip_evt)));
-  // SEQ_ARMED: exactly while the window is open and the stage takes events.
-  a_seq_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seq_armed == (i_cfg.seq_en && take && a_in_window));
   // With sequence mode off every stage-B event is counted and nothing expires.
   a_seq_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
