@@ -635,3 +635,53 @@ Further invariants, asserted in the modules:
 
 Lint and elaboration sets: default; narrowest DATA_W 8, ADDR_W 1,
 WBUF_DEPTH 0; widest DATA_W 32, ADDR_W 16, WBUF_DEPTH 8.
+
+The proofs run at four sets (DATA_W, ADDR_W, WBUF_DEPTH): the default
+(16, 4, 2), the widest (32, 16, 8), DATA_W 8 posted (8, 2, 2) and the
+narrowest with writes not posted (8, 1, 0), with i_wb_timeout free (any value,
+changing in any clock) and a host that holds each strobe until it sees ready.
+They are k-inductions: invariants tie the wrapper's observers to the units'
+state and are proven with the properties. A cover run at the same sets shows
+that the environment reaches a read released, a timeout, a full queue, a
+timeout input that changes during an access and a host cycle of exactly
+W_max wait states.
+
+Mutants: 30 one-line faults of the block's own, drawn once with shuf across
+its units, 15 in control and 15 in datapath, each with the test that must
+catch it (``make mutants``, with ribbon-trace's).
+
+Release checks: ``make pnr PNR_BLOCK=hb_bridge`` at the default and widest
+sets, and ``make gls GLS_BLOCK=hb_bridge``: a random round of the top-level
+bench on the synthesized netlist, and the netlist started from unknown
+values in Icarus, known on every reset or control output from the last reset
+clock on.
+
+Test plan: cover points
+-----------------------
+
+Cover points of the top-level bench, bound into every hb_bridge there and
+counted by ``make coverage`` over all hb_bridge tests:
+
+================ =============================================================
+group            bins
+================ =============================================================
+host cycle       read; write of one lane; write of all lanes; strobe without
+                 chip select; read and write strobes together
+lane offset      each byte offset of the host address in the word (0 to 3 at
+                 DATA_W 8, 0 and 2 at DATA_W 16, 0 at DATA_W 32)
+host-unit FSM    each state; IDLE to ISSUE, WAIT and READY (good posted write,
+                 and bad cycle); ISSUE to WAIT, READY and IDLE; WAIT to READY
+                 and IDLE; READY to IDLE
+queue            each count from 0 to ENTRIES; full with a posted write offered;
+                 a read offered behind posted writes
+access end       ACK with no wait clock; ACK after wait clocks; ERR on a read;
+                 ERR on a write; ACK and ERR together; timeout on a read;
+                 timeout on a write; timeout with i_wb_timeout 0 (256 clocks)
+error status     each cause bit set; first address from an access; first
+                 address from a bad cycle; an access error and a bad cycle in
+                 one clock; a clear in the clock of an event; o_irq rising and
+                 falling; o_bad_cycles saturated
+ready            a read released with zero and with more than two wait states;
+                 an abandoned cycle (strobe ended before ready)
+reset            reset while the host unit is in WAIT; reset while CYC is high
+================ =============================================================

@@ -1,11 +1,18 @@
 # Coverage: Verilator line and branch coverage of every unit and top-level
 # test, merged with verilator_coverage and counted over the files in rtl/,
-# and the test plan's cover points (tb/top/rt_top_cover.sv). The test builds
-# carry the coverage options (VFLAGS), so this target merges the data of the
-# runs of `make test` and runs only the tests whose data is missing.
+# and the test plans' cover points (COV_COVER_SRCS: one file per block, its
+# bins counted and reported on their own). The test builds carry the
+# coverage options (VFLAGS), so this target merges the data of the runs of
+# `make test` and runs only the tests whose data is missing.
 COV_DIR        := $(BUILD)/cov
 COV_EXCL       := tb/coverage_exclusions.txt
-COV_COVER_SRC  := tb/top/rt_top_cover.sv
+COV_COVER_SRCS := tb/top/rt_top_cover.sv tb/hb_top/hb_top_cover.sv
+# The instance name each file's bind gives its cover module (by module name,
+# the file's name without .sv); the bins are the labels below it.
+COV_INST_rt_top_cover := u_top_cover
+COV_INST_hb_top_cover := u_hb_cover
+COV_COVER_MODS  := $(basename $(notdir $(COV_COVER_SRCS)))
+COV_COVER_INSTS := $(foreach m,$(COV_COVER_MODS),$(COV_INST_$(m)))
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
 COV_RTL_FILES  := $(sort $(wildcard rtl/*.sv))
@@ -15,7 +22,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Checks every line of the merged data, drops the exclusions and everything
 # outside rtl/, and writes the RTL points without their instance and page
 # (a point of a source line counts once, whatever build or instance hit it),
-# the cover bins and the RTL files seen. A line it cannot read fails the run.
+# the cover bins (named MODULE:BIN, BIN the label below the cover module's
+# instance, with its generate blocks) and the RTL files seen. A line it
+# cannot read fails the run, and so does a cover file that gives no bin.
 define COV_FILTER_AWK
 function fail(msg) { print "coverage: " msg > "/dev/stderr"; bad = 1; exit 1 }
 function trim(s) { gsub(/^[ \t]+|[ \t]+$$/, "", s); return s }
@@ -38,6 +47,12 @@ BEGIN {
   SUBSEP = "\034"; nexcl = 0
   nrtl = split(rtl_files, rtl_list, " ")
   for (i = 1; i <= nrtl; i++) is_rtl[rtl_list[i]] = 1
+  ncov = split(cover_srcs, cov_list, " ")
+  if (split(cover_insts, cov_inst, " ") != ncov) fail("a cover file without its instance name (COV_INST_<module>)")
+  for (i = 1; i <= ncov; i++) {
+    cov_index[cov_list[i]] = i; cov_bins[i] = 0
+    cov_mod[i] = cov_list[i]; sub(/^.*\//, "", cov_mod[i]); sub(/\.sv$$/, "", cov_mod[i])
+  }
   while ((getline entry < excl) > 0) {
     if (entry ~ /^[ \t]*(#|$$)/) continue
     nf = split(entry, part, "|")
@@ -68,12 +83,20 @@ NR == 1 { if ($$0 != "# SystemC::Coverage-3") fail("merged data has no coverage 
     fld[substr(kv[i], 1, p - 1)] = substr(kv[i], p + 1)
   }
   if (!("f" in fld) || !("l" in fld) || !("t" in fld)) fail("point without file, line or type, line " NR)
-  if (fld["f"] == cover_src && fld["t"] == "user") {
-    # The bin is the label; a label inside a named block keeps the block.
-    name = fld["h"]; sub(/^.*\.u_top_cover\.?/, "", name)
+  if ((fld["f"] in cov_index) && fld["t"] == "user") {
+    # The bin is the label; a label inside a named block keeps the block
+    # (Verilator writes its dots and brackets as __DOT__, __BRA__, __KET__).
+    ci = cov_index[fld["f"]]
+    name = fld["h"]
+    if (!sub("^.*\\." cov_inst[ci] "(\\.|$$)", "", name))
+      fail(sprintf("cover point of %s not below an instance %s, line %d", fld["f"], cov_inst[ci], NR))
+    gsub(/__DOT__/, ".", name); gsub(/__BRA__/, "[", name); gsub(/__KET__/, "]", name)
+    # Verilator counts every iteration of a generate loop as one point.
+    if (index(name, "[*]")) fail(sprintf("cover point %s of %s is in a generate loop, line %d", name, fld["f"], NR))
     if (name != fld["o"] && substr(name, length(name) - length(fld["o"])) != "." fld["o"])
       name = (name == "" ? "" : name ".") fld["o"]
-    cover[name] += count
+    if (!((cov_mod[ci] ":" name) in cover)) cov_bins[ci]++
+    cover[cov_mod[ci] ":" name] += count
     next
   }
   if (!(fld["f"] in is_rtl) || (fld["t"] != "line" && fld["t"] != "branch")) next
@@ -93,6 +116,8 @@ END {
   print "# SystemC::Coverage-3" > rtl_out_hdr
   for (i = 1; i <= nrtl; i++)
     if (!(rtl_list[i] in seen) && !(rtl_list[i] in nocode)) fail(rtl_list[i] " has no coverage data: no test builds it")
+  for (i = 1; i <= ncov; i++)
+    if (cov_bins[i] == 0) fail(cov_list[i] " gives no cover bins: no test builds it, or its bind is not elaborated")
   for (c in cover) print c "\t" cover[c] > cover_out
   printf "coverage: %d RTL point(s) excluded\n", nex
 }
@@ -108,6 +133,8 @@ tools-coverage:
 coverage: tools-coverage
 	@[ -n "$(TESTS)" ] || { echo "coverage: no tests registered" >&2; exit 1; }
 	@[ -f $(COV_EXCL) ] || { echo "coverage: $(COV_EXCL) missing" >&2; exit 1; }
+	@[ -n "$(COV_COVER_SRCS)" ] || { echo "coverage: no cover files listed" >&2; exit 1; }
+	@for f in $(COV_COVER_SRCS); do [ -f $$f ] || { echo "coverage: cover file $$f missing" >&2; exit 1; }; done
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	@missing=""; for t in $(TESTS); do \
 	  [ -s $(BUILD)/test/run/$$t/coverage.dat ] || missing="$$missing $$t"; done; \
@@ -126,7 +153,8 @@ coverage: tools-coverage
 	[ $$nodata -eq 0 ] || exit 1; \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; echo "coverage: merge failed" >&2; exit 1; }
-	@awk -v excl=$(COV_EXCL) -v rtl_files="$(COV_RTL_FILES)" -v cover_src=$(COV_COVER_SRC) \
+	@awk -v excl=$(COV_EXCL) -v rtl_files="$(COV_RTL_FILES)" -v cover_srcs="$(COV_COVER_SRCS)" \
+	    -v cover_insts="$(COV_COVER_INSTS)" \
 	    -v rtl_out=$(COV_DIR)/rtl_points.txt -v rtl_out_hdr=$(COV_DIR)/rtl_header.txt \
 	    -v cover_out=$(COV_DIR)/cover_bins.txt "$$COV_FILTER_AWK" $(COV_DIR)/merged.dat
 	@[ -s $(COV_DIR)/rtl_points.txt ] || { echo "coverage: no RTL points in the data" >&2; exit 1; }
@@ -145,10 +173,13 @@ coverage: tools-coverage
 	@sed 's/^/  /' $(COV_DIR)/uncovered.txt
 	@[ -s $(COV_DIR)/cover_bins.txt ] || { echo "coverage: no cover points in the data" >&2; exit 1; }
 	@sort $(COV_DIR)/cover_bins.txt -o $(COV_DIR)/cover_bins.txt
-	@total=$$(wc -l < $(COV_DIR)/cover_bins.txt); \
-	hit=$$(awk -F'\t' '$$2 > 0' $(COV_DIR)/cover_bins.txt | wc -l); \
-	echo "coverage: cover points $$hit of $$total bins hit"; \
-	echo "coverage: cover bins no test hits:"; \
+	@for m in $(COV_COVER_MODS); do \
+	  total=$$(awk -F'\t' -v m="$$m:" 'index($$1, m) == 1' $(COV_DIR)/cover_bins.txt | wc -l); \
+	  hit=$$(awk -F'\t' -v m="$$m:" 'index($$1, m) == 1 && $$2 > 0' $(COV_DIR)/cover_bins.txt | wc -l); \
+	  [ $$total -gt 0 ] || { echo "coverage: no cover bins from $$m" >&2; exit 1; }; \
+	  echo "coverage: cover points ($$m) $$hit of $$total bins hit"; \
+	done
+	@echo "coverage: cover bins no test hits:"; \
 	awk -F'\t' '$$2 == 0 { print "  " $$1 }' $(COV_DIR)/cover_bins.txt
 	@awk -v lmin=$(COV_LINE_MIN) -v bmin=$(COV_BRANCH_MIN) ' \
 	  $$1 == "line" && $$2 == ":" { line = $$3; lfig = $$0 } \

@@ -4,6 +4,9 @@
 # ribbon_trace watches the bridge's pins.
 HB_TOP_SRCS := tb/common/hbus_host_pkg.sv tb/common/hbus_host_if.sv tb/hb_top/hb_top_pkg.sv \
                tb/hb_top/hb_wb_mem_if.sv tb/hb_top/tb_hb_top.sv
+# The test plan's cover points, bound into every hb_bridge of the bench (the
+# system test's too, through HB_SYS_SRCS).
+HB_TOP_SRCS += tb/hb_top/hb_top_cover.sv
 HB_TOP_ARGS := +verilator+error+limit+40
 # The bench prints its check count; a run without checks fails here too.
 HB_TOP_POST := grep -qE "^TEST PASSED: .* [1-9][0-9]* checks" sim.log
