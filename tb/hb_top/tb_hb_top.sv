@@ -815,6 +815,164 @@ module tb_hb_top
     drain();
   endtask
 
+  // Posted writes abandoned while the queue is full (Host cycle, Host-unit
+  // FSM): the host unit holds each one in ISSUE with its strobe gone, offers
+  // it until an entry frees, and on the accept goes to IDLE, not READY; the
+  // write is still performed, in order. A read whose strobe begins while an
+  // abandoned write is held is decoded only once the host unit is back in
+  // IDLE (a unit wrongly in READY would release rdy_n to it at once) and
+  // waits for every posted write. Round 0: a slow target that answers with
+  // ACK; round 1: a target that never answers, every write times out.
+  task automatic t_issue_abandon();
+    // No access may end while the queue fills and the first abandoned strobe
+    // runs: a posted write takes 4 clocks of host pins.
+    int unsigned slow = 6 * ENTRIES + 8;
+    int unsigned word_a = ENTRIES;
+    int unsigned word_b = ENTRIES + 1;
+    logic [31:0] badr_a = WB_BASE + (32'(word_a % ADDR_SPAN) << $clog2(LANES));
+    logic [31:0] val_a;
+    logic [31:0] val_b;
+    logic [31:0] kept_a = '0;
+    logic [31:0] kept_b = '0;
+    logic [31:0] v;
+    int unsigned guard;
+    int unsigned abandoned_before;
+    // With WBUF_DEPTH 0 nothing is posted: every request is waited on, so the
+    // queue's one entry is free whenever the host unit is in IDLE and no
+    // request is ever refused; ISSUE cannot be reached (Request queue).
+    if (WBUF_DEPTH == 0) begin
+      $display("issue_abandon: skipped, ISSUE cannot be reached with WBUF_DEPTH 0");
+      return;
+    end
+    // The two abandoned writes' words must differ from each other and from
+    // the other writes that fill the queue.
+    if (ADDR_SPAN < ENTRIES + 2) begin
+      fail($sformatf("issue_abandon: %0d host words, %0d needed", ADDR_SPAN, ENTRIES + 2));
+      return;
+    end
+    drain();
+    pulse_clr();
+    mem.max_wait = 0;
+    mem.err_pct  = 0;
+    mem.none_pct = 0;
+    for (int r = 0; r < 2; r++) begin
+      bit timed_out = r == 1;
+      set_timeout(timed_out ? 8'(slow) : 8'(slow + 16));
+      // The queue's fill, then the two abandoned writes; then the two reads.
+      for (int k = 0; k < int'(ENTRIES) + 2; k++) begin
+        mem.plan_q.push_back('{timed_out ? ANS_NONE : ANS_ACK, slow});
+      end
+      mem.plan_q.push_back('{ANS_ACK, 1});
+      mem.plan_q.push_back('{ANS_ACK, 1});
+      mem.replan();
+      clocks(2);
+      abandoned_before = mdl.n_abandoned;
+      val_a = $urandom;
+      val_b = $urandom;
+      // Fill the queue. The first two writes go to the abandoned writes'
+      // words with other data, so that the reads show the order.
+      for (int k = 0; k < int'(ENTRIES); k++) begin
+        int unsigned word = (k == 0) ? word_a : ((k == 1) ? word_b : k);
+        logic [31:0] value = (k == 0) ? ~val_a : ((k == 1) ? ~val_b : $urandom);
+        hbus_cycle c = new_cycle(1'b1, word, value);
+        c.gap = 0;
+        c.t_as = 0;
+        c.t_cs = 0;
+        c.t_st = 1;
+        c.t_hold = 0;
+        run(c);
+      end
+      chk(mdl.queue.size() == ENTRIES, $sformatf(
+          "issue_abandon round %0d: %0d requests queued before the abandoned write, expected %0d",
+          r,
+          mdl.queue.size(),
+          ENTRIES
+          ));
+      // First abandoned write: refused, and its strobe ends before the accept.
+      abandon_strobe(1'b1, word_a, val_a, 2);
+      clocks(1);
+      chk(mdl.hstate == H_ISSUE && mdl.abandoned, $sformatf(
+          "issue_abandon round %0d: first write not held in ISSUE with its strobe gone (state %0d)",
+          r,
+          mdl.hstate
+          ));
+      guard = 0;
+      while (mdl.hstate == H_ISSUE && guard < 8 * slow + 64) begin
+        @(posedge clk);
+        guard++;
+      end
+      chk(mdl.hstate == H_IDLE && mdl.queue.size() == ENTRIES, $sformatf(
+          "issue_abandon round %0d: after the accept, state %0d with %0d queued, expected IDLE and %0d",
+          r,
+          mdl.hstate,
+          mdl.queue.size(),
+          ENTRIES
+          ));
+      // Second abandoned write right after: the accept filled the queue again.
+      abandon_strobe(1'b1, word_b, val_b, 2);
+      clocks(1);
+      chk(mdl.hstate == H_ISSUE && mdl.abandoned, $sformatf(
+          "issue_abandon round %0d: second write not held in ISSUE with its strobe gone (state %0d)",
+          r,
+          mdl.hstate
+          ));
+      // A read of the second write's word, its strobe begun while that write
+      // is still held; it returns the write's data (or, when the writes
+      // timed out, the word as round 0 left it).
+      fork
+        host_read(word_b, v);
+        begin
+          wait (host.rd_n === 1'b0);
+          @(posedge clk);
+          chk(mdl.hstate == H_ISSUE, $sformatf(
+              "issue_abandon round %0d: the read's first strobe sample came in state %0d, not ISSUE",
+              r,
+              mdl.hstate
+              ));
+        end
+      join
+      chk((v & DMASK) == ((timed_out ? kept_b : val_b) & DMASK), $sformatf(
+          "issue_abandon round %0d: read of word %0d returned %h, expected %h",
+          r,
+          word_b,
+          v & DMASK,
+          (timed_out ? kept_b : val_b) & DMASK
+          ));
+      drain();
+      host_read(word_a, v);
+      chk((v & DMASK) == ((timed_out ? kept_a : val_a) & DMASK), $sformatf(
+          "issue_abandon round %0d: read of word %0d returned %h, expected %h",
+          r,
+          word_a,
+          v & DMASK,
+          (timed_out ? kept_a : val_a) & DMASK
+          ));
+      drain();
+      chk(mdl.n_abandoned == abandoned_before + 2, $sformatf(
+          "issue_abandon round %0d: %0d cycles abandoned, expected 2",
+          r,
+          mdl.n_abandoned - abandoned_before
+          ));
+      // Only timeouts fail, the first on the fill write to the first word.
+      if (timed_out) begin
+        chk(err_cause == (4'b1 << C_TIMEOUT) && irq && err_addr == badr_a, $sformatf(
+            "issue_abandon: status cause=%b irq=%b addr=%h, expected cause=%b irq=1 addr=%h",
+            err_cause,
+            irq,
+            err_addr,
+            4'b1 << C_TIMEOUT,
+            badr_a
+            ));
+      end else begin
+        chk(err_cause == 0 && !irq, $sformatf(
+            "issue_abandon: status cause=%b irq=%b after ACKed writes", err_cause, irq));
+      end
+      pulse_clr();
+      kept_a = val_a;
+      kept_b = val_b;
+    end
+  endtask
+
   // Reset at many points of reads and writes in flight.
   task automatic t_reset();
     logic [31:0] v;
@@ -1046,7 +1204,7 @@ module tb_hb_top
 `endif
 
   // Every directed case in one run, in this order.
-  localparam string DIRECTED[10] = '{
+  localparam string DIRECTED[11] = '{
       "basic",
       "waits",
       "errors",
@@ -1056,6 +1214,7 @@ module tb_hb_top
       "full_end",
       "chained",
       "abandon",
+      "issue_abandon",
       "reset"
   };
 
@@ -1117,6 +1276,7 @@ module tb_hb_top
         "full_end": t_full_end();
         "chained": t_chained();
         "abandon": t_abandon();
+        "issue_abandon": t_issue_abandon();
         "reset": t_reset();
         "random": t_random();
 `ifdef HB_SYS

@@ -46,6 +46,7 @@ $(eval $(call hb_top_test,hb_top_full_end,d16_b2,full_end,8))
 $(eval $(call hb_top_test,hb_top_chained,d16_b2,chained,9))
 $(eval $(call hb_top_test,hb_top_abandon,d16_b2,abandon,10))
 $(eval $(call hb_top_test,hb_top_reset,d16_b2,reset,11))
+$(eval $(call hb_top_test,hb_top_issue_abandon,d16_b2,issue_abandon,12))
 
 # Every directed case at the other parameter sets.
 $(foreach b,d8_b0 d8_b8 d16_b0 d16_b8 d32_b0 d32_b2 d32_b8,\
