@@ -1,8 +1,8 @@
 // Wishbone B4 classic master for the benches: bus signals, a master clocking
-// block and blocking write, read and abandon tasks. A task called just after a
-// rising edge starts its request in the clock that edge begins (one called in
-// the low half of the clock waits for the next edge); every task returns just
-// after an edge. No ACK or ERR within RESP_TIMEOUT clocks stops the simulation.
+// block and blocking write, read, back-to-back pair and abandon tasks. A task
+// called just after a rising edge starts its request in the clock that edge
+// begins (one called in the low half waits for the next edge); every task
+// returns just after an edge. No ACK or ERR in RESP_TIMEOUT clocks stops the run.
 interface rt_wb_if (
     input logic clk
 );
@@ -102,6 +102,27 @@ interface rt_wb_if (
       cb_m.we  <= 1'b0;
       repeat (1 + idle_clocks) @(cb_m);
     end
+  endtask
+
+  // Two classic transfers back to back in one bus cycle: CYC and STB stay high
+  // through the first response, and the second request is presented in the
+  // clock right after the first response clock (B4 classic lets the master
+  // start its next strobe right after ACK or ERR), the earliest clock this
+  // slave can take a new request in. first_req_clk and first_resp_clk are the
+  // first transfer's clocks; last_req_clk and last_resp_clk end as the second's.
+  // The first request starts at the next clocking event of the master (not in
+  // the clock of the call), so that its clock number is counted from the bus.
+  task automatic wb_xfer_pair(
+      input logic first_write, input logic [11:0] first_addr, input logic [31:0] first_data,
+      input logic [3:0] first_sel, input logic second_write, input logic [11:0] second_addr,
+      input logic [31:0] second_data, input logic [3:0] second_sel, output logic [31:0] first_rdata,
+      output logic first_err, output logic [31:0] second_rdata, output logic second_err,
+      output longint unsigned first_req_clk, output longint unsigned first_resp_clk);
+    @(cb_m);
+    wb_xfer(first_write, first_addr, first_data, first_sel, 1'b1, first_rdata, first_err);
+    first_req_clk  = last_req_clk;
+    first_resp_clk = last_resp_clk;
+    wb_xfer(second_write, second_addr, second_data, second_sel, 1'b0, second_rdata, second_err);
   endtask
 
   task automatic wb_write(input logic [11:0] addr_byte, input logic [31:0] data,

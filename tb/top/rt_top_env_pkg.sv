@@ -2114,6 +2114,283 @@ package rt_top_env_pkg;
       defaults();
     endtask
 
+    // ------------------------------------------- lock rule, back to back
+    // The registers locked while capturing and in the ARM pulse clock
+    // (specification, Wishbone slave), with their implemented bits (Registers).
+    task locked_map(output logic [11:0] addrs[$], output logic [31:0] fields[$]);
+      addrs = '{
+          A_TRIG_CTRL,
+          A_TRIG_ADDR_VAL,
+          A_TRIG_ADDR_MASK,
+          A_TRIG_DATA_VAL,
+          A_TRIG_DATA_MASK,
+          A_TRIG_VIOL_MASK,
+          A_PRE_DEPTH,
+          A_POST_COUNT,
+          A_LIMIT_AS,
+          A_LIMIT_CS,
+          A_LIMIT_ST,
+          A_LIMIT_HOLD,
+          A_LIMIT_TIMEOUT,
+          A_SEQ_CTRL,
+          A_TRIGA_CTRL,
+          A_TRIGA_ADDR_VAL,
+          A_TRIGA_ADDR_MASK,
+          A_TRIGA_DATA_VAL,
+          A_TRIGA_DATA_MASK,
+          A_TRIGA_VIOL_MASK
+      };
+      fields = '{
+          TC_FIELDS,
+          AMASK,
+          AMASK,
+          DMASK,
+          DMASK,
+          32'h1FF,
+          32'(DEPTH - 1),
+          POST_FIELDS,
+          32'(TMAX),
+          32'(TMAX),
+          32'(TMAX),
+          32'(TMAX),
+          32'(WMAX),
+          SEQ_FIELDS,
+          TA_FIELDS,
+          AMASK,
+          AMASK,
+          DMASK,
+          DMASK,
+          32'h1FF
+      };
+    endtask
+
+    // A register's value as the reference model holds it.
+    function logic [31:0] model_value(logic [11:0] a);
+      bit err;
+      logic [31:0] v;
+      mdl.decide(1'b0, a[11:2], err, v);
+      if (err) fail($sformatf("model_value: 0x%03h is not a readable register", a));
+      return v;
+    endfunction
+
+    // Two transfers back to back: the second request is decided in the clock
+    // right after the first response clock. Each response is checked against
+    // the caller's expectation from the specification, and every clock against
+    // the model as well. Returns the first response clock and the second
+    // read's data.
+    task xfer_pair(input string tag, input bit we1, input logic [11:0] a1, input logic [31:0] d1,
+                   input bit exp_err1, input bit we2, input logic [11:0] a2, input logic [31:0] d2,
+                   input bit exp_err2, output longint unsigned resp1_clk,
+                   output logic [31:0] rdata2);
+      logic [31:0] rdata1;
+      logic err1;
+      logic err2;
+      longint unsigned req1_clk;
+      wb.wb_xfer_pair(we1, a1, d1, 4'hF, we2, a2, d2, 4'hF, rdata1, err1, rdata2, err2, req1_clk,
+                      resp1_clk);
+      chk(resp1_clk == req1_clk + 1, $sformatf(
+          "%s: first response in clock %0d, request in %0d", tag, resp1_clk, req1_clk));
+      chk(wb.last_req_clk == resp1_clk + 1, $sformatf(
+          "%s: second request in clock %0d, first response in %0d (not back to back)",
+          tag,
+          wb.last_req_clk,
+          resp1_clk
+          ));
+      chk(err1 == exp_err1, $sformatf(
+          "%s: %s 0x%03h: %s, expected %s",
+          tag,
+          we1 ? "write" : "read",
+          a1,
+          err1 ? "ERR" : "ACK",
+          exp_err1 ? "ERR" : "ACK"
+          ));
+      chk(err2 == exp_err2, $sformatf(
+          "%s: %s 0x%03h: %s, expected %s",
+          tag,
+          we2 ? "write" : "read",
+          a2,
+          err2 ? "ERR" : "ACK",
+          exp_err2 ? "ERR" : "ACK"
+          ));
+      if (err2 && !we2) chk(rdata2 == 0, $sformatf("%s: read data 0x%08h with ERR", tag, rdata2));
+    endtask
+
+    // CTRL.ARM and, back to back, a second transfer decided in the ARM pulse
+    // clock (the clock after the CTRL write's ACK clock).
+    task arm_pair(input string tag, input bit we, input logic [11:0] a, input logic [31:0] d,
+                  input bit exp_err, output logic [31:0] rdata);
+      longint unsigned resp1_clk;
+      xfer_pair(tag, 1'b1, A_CTRL, CTRL_ARM, 1'b0, we, a, d, exp_err, resp1_clk, rdata);
+      n_arms++;
+      arm_clock = resp1_clk + 1;
+      chk(mdl.arm_clk == arm_clock, $sformatf(
+          "%s: ARM pulse clock: model %0d, ACK clock + 1 = %0d", tag, mdl.arm_clk, arm_clock));
+      chk(wb.last_req_clk == mdl.arm_clk, $sformatf(
+          "%s: second request in clock %0d, ARM pulse clock %0d", tag, wb.last_req_clk, mdl.arm_clk
+          ));
+      chk(mdl.cstate == S_PRE, {tag, ": ARM did not enter PRE in the model"});
+    endtask
+
+    // The lock rule with back-to-back requests: a locked write decided in the
+    // ARM pulse clock (capturing still low) or while capturing is refused and
+    // changes nothing; one decided just before the ARM pulse clock acts and
+    // the capture uses it; reads and the other registers are not locked.
+    task t_arm_lock_b2b();
+      logic [11:0] locked[$];
+      logic [31:0] fields[$];
+      logic [31:0] old_v;
+      logic [31:0] rdata;
+      logic err;
+      int mark;
+      longint unsigned resp1_clk;
+      int unsigned exp_arm_locked;
+      int unsigned exp_cap_locked;
+      int unsigned arm_locked0;
+      int unsigned cap_locked0;
+      trec_t got[$];
+      host_cycle cyc[$];
+      locked_map(locked, fields);
+      defaults();
+      arm_locked0 = mdl.cov_lock_arm_clock;
+      cap_locked0 = mdl.cov_lock_capturing;
+      exp_arm_locked = 0;
+      exp_cap_locked = 0;
+
+      $display("CASE arm_lock_b2b_idle: ARM, then at once each locked write: ERR, no effect");
+      // After another case of a directed run a capture may still be open.
+      if (mdl.capturing()) stop();
+      chk(!mdl.capturing(), "arm_lock_b2b_idle: capturing at the start");
+      foreach (locked[i]) begin
+        string tag = $sformatf("arm_lock_b2b_idle 0x%03h", locked[i]);
+        old_v = model_value(locked[i]);
+        // From IDLE (alone) or the state the case before left, then STOPPED.
+        arm_pair(tag, 1'b1, locked[i], ~old_v & fields[i], 1'b1, rdata);
+        exp_arm_locked++;
+        rd_expect(locked[i], old_v);
+        stop();
+        chk(mdl.cstate == S_STOPPED, {tag, ": not STOPPED after STOP"});
+        rd_expect(locked[i], old_v);
+      end
+
+      $display("CASE arm_lock_b2b_done: ARM from DONE, then at once a locked write: ERR");
+      post_setup(1'b1, 0);
+      arm();
+      force_trigger();
+      settle(4);
+      chk(mdl.cstate == S_DONE, "arm_lock_b2b_done: not DONE after FORCE with a post count of 0");
+      old_v = model_value(A_LIMIT_ST);
+      arm_pair("arm_lock_b2b_done", 1'b1, A_LIMIT_ST, ~old_v & 32'(TMAX), 1'b1, rdata);
+      exp_arm_locked++;
+      stop();
+      rd_expect(A_LIMIT_ST, old_v);
+      post_setup(1'b0, 0);
+
+      $display(
+          "CASE arm_lock_b2b_open: in the ARM pulse clock reads and unlocked writes are answered");
+      old_v = model_value(A_TRIG_VIOL_MASK);
+      arm_pair("arm_lock_b2b_read", 1'b0, A_TRIG_VIOL_MASK, 0, 1'b0, rdata);
+      chk(rdata == old_v, $sformatf(
+          "arm_lock_b2b_read: TRIG_VIOL_MASK 0x%08h, expected 0x%08h", rdata, old_v));
+      stop();
+      arm_pair("arm_lock_b2b_irq_enable", 1'b1, A_IRQ_ENABLE, 32'h3, 1'b0, rdata);
+      rd_expect(A_IRQ_ENABLE, 32'h3);
+      wr(A_IRQ_ENABLE, 0);
+      stop();
+      // STOP and FORCE_TRIGGER outside a capture do not lock: the write acts.
+      xfer_pair("arm_lock_b2b_stop_idle", 1'b1, A_CTRL, CTRL_STOP, 1'b0, 1'b1, A_LIMIT_HOLD, 32'h2,
+                1'b0, resp1_clk, rdata);
+      rd_expect(A_LIMIT_HOLD, 32'h2);
+      xfer_pair("arm_lock_b2b_force_idle", 1'b1, A_CTRL, CTRL_FORCE, 1'b0, 1'b1, A_LIMIT_HOLD,
+                32'h1, 1'b0, resp1_clk, rdata);
+      rd_expect(A_LIMIT_HOLD, 32'h1);
+      // CTRL with byte 0 not selected is no ARM: the next write acts.
+      wb.wb_xfer(1'b1, A_CTRL, CTRL_ARM, 4'hE, 1'b1, rdata, err);
+      chk(!err, "arm_lock_b2b_no_arm: CTRL write ERR");
+      wb.wb_xfer(1'b1, A_LIMIT_HOLD, 32'h2, 4'hF, 1'b0, rdata, err);
+      chk(!err, "arm_lock_b2b_no_arm: LIMIT_HOLD write after a CTRL write without ARM: ERR");
+      chk(mdl.cstate == S_STOPPED, "arm_lock_b2b_no_arm: CTRL without byte 0 armed");
+      rd_expect(A_LIMIT_HOLD, 32'h2);
+      wr(A_LIMIT_HOLD, 1);
+
+      $display(
+          "CASE arm_lock_b2b_before: a locked write, then at once ARM: both ACK, the capture uses it");
+      trig_setup(TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(4), 0, 0, 0, 0, 32'h1FF, 0);
+      xfer_pair("arm_lock_b2b_before_pre", 1'b1, A_PRE_DEPTH, 32'h2, 1'b0, 1'b1, A_CTRL, CTRL_ARM,
+                1'b0, resp1_clk, rdata);
+      n_arms++;
+      arm_clock = wb.last_resp_clk + 1;
+      chk(mdl.arm_clk == arm_clock, "arm_lock_b2b_before_pre: ARM pulse clock");
+      chk(mdl.cstate == S_PRE, "arm_lock_b2b_before_pre: not PRE");
+      rd_expect(A_PRE_DEPTH, 32'h2);
+      cyc.delete();
+      for (int unsigned i = 0; i < 6; i++) cyc.push_back(mk(i % 2 == 0, 1 + i % 3, uid(40 + i)));
+      run(cyc);
+      settle();
+      stop();
+      readout("arm_lock_b2b_before_pre", got);
+      // The 4th cycle fires; PRE_DEPTH 2 keeps cycles 2 and 3 before it.
+      mark = find_mark(got);
+      chk(got.size() == 5 && mark == 2, $sformatf(
+          "arm_lock_b2b_before_pre: %0d held, mark at %0d; expected 5 and 2", got.size(), mark));
+      foreach (got[i])
+        if (i < 5) expect_cycle("arm_lock_b2b_before_pre", i, got[i], cyc[i+1], 9'h000);
+      wr(A_PRE_DEPTH, 0);
+      xfer_pair("arm_lock_b2b_before_trig", 1'b1, A_TRIG_CTRL,
+                TC_SRC_CYCLE | TC_KIND_RD | TC_KIND_WR | count_n(2), 1'b0, 1'b1, A_CTRL, CTRL_ARM,
+                1'b0, resp1_clk, rdata);
+      n_arms++;
+      arm_clock = wb.last_resp_clk + 1;
+      chk(mdl.arm_clk == arm_clock, "arm_lock_b2b_before_trig: ARM pulse clock");
+      run(cyc);
+      settle();
+      stop();
+      readout("arm_lock_b2b_before_trig", got);
+      // N = 2 from the write just before ARM: the 2nd cycle fires, none kept before it.
+      mark = find_mark(got);
+      chk(got.size() == 5 && mark == 0, $sformatf(
+          "arm_lock_b2b_before_trig: %0d held, mark at %0d; expected 5 and 0", got.size(), mark));
+      foreach (got[i])
+        if (i < 5) expect_cycle("arm_lock_b2b_before_trig", i, got[i], cyc[i+1], 9'h000);
+
+      $display("CASE arm_lock_b2b_capturing: back-to-back locked writes while capturing: ERR");
+      trig_setup(TC_KIND_RD | TC_KIND_WR | count_n(0), 0, 0, 0, 0, 32'h1FF, 0);
+      arm();
+      xfer_pair("arm_lock_b2b_capturing", 1'b1, A_LIMIT_AS, 32'h2, 1'b1, 1'b1, A_TRIGA_DATA_VAL,
+                32'h5, 1'b1, resp1_clk, rdata);
+      exp_cap_locked += 2;
+      // A re-ARM while capturing: the write in its pulse clock is refused too.
+      arm_pair("arm_lock_b2b_rearm", 1'b1, A_SEQ_CTRL, 32'h0001_0001, 1'b1, rdata);
+      exp_cap_locked++;
+      // STOP: its pulse clock is still a capturing clock (Capture control).
+      xfer_pair("arm_lock_b2b_stop", 1'b1, A_CTRL, CTRL_STOP, 1'b0, 1'b1, A_POST_COUNT,
+                32'h0000_0301, 1'b1, resp1_clk, rdata);
+      exp_cap_locked++;
+      chk(mdl.cstate == S_STOPPED, "arm_lock_b2b_stop: not STOPPED");
+      rd_expect(A_LIMIT_AS, 1);
+      rd_expect(A_TRIGA_DATA_VAL, 0);
+      rd_expect(A_SEQ_CTRL, 0);
+      rd_expect(A_POST_COUNT, 0);
+      // After the STOP clock the same write acts.
+      wr(A_POST_COUNT, 32'h0000_0301);
+      rd_expect(A_POST_COUNT, 32'h0000_0301);
+      post_setup(1'b0, 0);
+
+      chk(mdl.cov_lock_arm_clock - arm_locked0 == exp_arm_locked, $sformatf(
+          "arm_lock_b2b: %0d locked write(s) in an ARM pulse clock outside capture, expected %0d",
+          mdl.cov_lock_arm_clock - arm_locked0,
+          exp_arm_locked
+          ));
+      chk(mdl.cov_lock_capturing - cap_locked0 == exp_cap_locked, $sformatf(
+          "arm_lock_b2b: %0d locked write(s) while capturing, expected %0d",
+          mdl.cov_lock_capturing - cap_locked0,
+          exp_cap_locked
+          ));
+      $display(
+          "arm_lock_b2b: %0d locked write(s) decided in the ARM pulse clock, %0d while capturing",
+          mdl.cov_lock_arm_clock - arm_locked0, mdl.cov_lock_capturing - cap_locked0);
+      defaults();
+    endtask
+
     // ----------------------------------------------------------- targets
     // (1) no record lost with back-to-back nominal cycles around a trigger.
     task target_no_loss();
@@ -2828,6 +3105,7 @@ package rt_top_env_pkg;
         "byte_lane": t_byte_lane();
         "seq": t_seq();
         "post": t_post();
+        "arm_lock_b2b": t_arm_lock_b2b();
         "directed": begin
           t_nominal();
           t_viol_each();
@@ -2845,6 +3123,7 @@ package rt_top_env_pkg;
           t_byte_lane();
           t_seq();
           t_post();
+          t_arm_lock_b2b();
         end
         default: fail($sformatf("unknown test %s", test_name));
       endcase

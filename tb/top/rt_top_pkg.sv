@@ -392,6 +392,10 @@ package rt_top_pkg;
     int unsigned cov_seq_expire;
     int unsigned cov_seq_same_clock;
     int unsigned cov_post_short;  // captures ended by the post count before the room ran out
+    // Locked register writes decided in an ARM pulse clock with capturing low
+    // (refused by the ARM clock alone) and while capturing.
+    int unsigned cov_lock_arm_clock;
+    int unsigned cov_lock_capturing;
     bit arm_prev;  // the previous clock was an ARM clock
     bit rst_sample;  // the sample of this clock was taken in reset
 
@@ -416,6 +420,8 @@ package rt_top_pkg;
       cov_seq_expire = 0;
       cov_seq_same_clock = 0;
       cov_post_short = 0;
+      cov_lock_arm_clock = 0;
+      cov_lock_capturing = 0;
       arm_prev = 1'b0;
       reset_state();
       valid = 1'b0;
@@ -531,6 +537,16 @@ package rt_top_pkg;
     endfunction
 
     // ------------------------------------------------------------ registers
+    // The registers whose writes are refused while capturing and in the ARM
+    // pulse clock (specification, Wishbone slave).
+    static function bit locked_reg(logic [11:0] byte_adr);
+      return byte_adr inside {A_TRIG_CTRL, A_TRIG_ADDR_VAL, A_TRIG_ADDR_MASK, A_TRIG_DATA_VAL,
+                              A_TRIG_DATA_MASK, A_TRIG_VIOL_MASK, A_PRE_DEPTH, A_POST_COUNT,
+                              A_LIMIT_AS, A_LIMIT_CS, A_LIMIT_ST, A_LIMIT_HOLD, A_LIMIT_TIMEOUT,
+                              A_SEQ_CTRL, A_TRIGA_CTRL, A_TRIGA_ADDR_VAL, A_TRIGA_ADDR_MASK,
+                              A_TRIGA_DATA_VAL, A_TRIGA_DATA_MASK, A_TRIGA_VIOL_MASK};
+    endfunction
+
     // Response and read data of a request seen in this clock.
     function void decide(bit we, logic [9:0] adr, output bit err, output logic [31:0] rdata);
       logic [11:0] byte_adr = {adr, 2'b00};
@@ -576,18 +592,13 @@ package rt_top_pkg;
           default: err = 1'b1;
         endcase
         if (we) begin
-          case (byte_adr)
-            A_CTRL, A_IRQ_STATUS, A_IRQ_ENABLE: ;
-            A_TRIG_CTRL, A_TRIG_ADDR_VAL, A_TRIG_ADDR_MASK, A_TRIG_DATA_VAL, A_TRIG_DATA_MASK,
-                A_TRIG_VIOL_MASK, A_PRE_DEPTH, A_POST_COUNT, A_LIMIT_AS, A_LIMIT_CS, A_LIMIT_ST,
-                A_LIMIT_HOLD, A_LIMIT_TIMEOUT, A_SEQ_CTRL, A_TRIGA_CTRL, A_TRIGA_ADDR_VAL,
-                A_TRIGA_ADDR_MASK, A_TRIGA_DATA_VAL, A_TRIGA_DATA_MASK, A_TRIGA_VIOL_MASK:
+          if (locked_reg(byte_adr)) begin
             // refused while capturing and in the ARM pulse clock, where it
             // would commit in the first capturing clock
-            if (capturing() || arm_p)
-              err = 1'b1;
-            default: err = 1'b1;
-          endcase
+            if (capturing() || arm_p) err = 1'b1;
+          end else if (!(byte_adr inside {A_CTRL, A_IRQ_STATUS, A_IRQ_ENABLE})) begin
+            err = 1'b1;
+          end
         end
         if (err) rdata = '0;
         if (we) rdata = '0;
@@ -903,6 +914,10 @@ package rt_top_pkg;
       // Wishbone: a request in this clock, and the write of the ACK clock.
       new_req = in.cyc && in.stb && !resp_now;
       if (new_req) decide(in.we, in.adr, pred_err, pred_rdata);
+      if (new_req && in.we && locked_reg({in.adr, 2'b00})) begin
+        if (capturing()) cov_lock_capturing++;
+        else if (arm_p) cov_lock_arm_clock++;
+      end
       next_arm = 1'b0;
       next_stop = 1'b0;
       next_force = 1'b0;

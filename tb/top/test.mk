@@ -47,6 +47,9 @@ $(eval $(call top_test,top_limits,d64_w16,limits,111))
 $(eval $(call top_test,top_byte_lane,d64_w16,byte_lane,116))
 $(eval $(call top_test,top_seq,d64_w16,seq,117))
 $(eval $(call top_test,top_post,d64_w16,post,118))
+# The lock rule with back-to-back Wishbone requests: a locked write decided in
+# the ARM pulse clock, just before it and while capturing.
+$(eval $(call top_test,top_arm_lock_b2b,d64_w16,arm_lock_b2b,119))
 # TS_WRAP needs a short timestamp: the TS_W 8 build.
 $(eval $(call top_test,top_ts_wrap,d16_w8,ts_wrap,112))
 # Every directed case again at the narrowest and the widest parameters.
