@@ -4,7 +4,12 @@
 // random traffic on a fixed seed. +test= selects the case; +test=new_regs
 // covers the sequence-trigger and post-count registers on their own.
 module tb_regs
-  import rt_pkg::*;
+  // Only the port types of the units come from rt_pkg (and the widest field
+  // widths they are laid out at); the register map, reset values and field
+  // positions are the bench's own below, so a wrong rt_pkg constant fails here.
+  import rt_pkg::DATA_W_MAX, rt_pkg::ADDR_W_MAX, rt_pkg::LANES_MAX, rt_pkg::TS_W_MAX;
+  import rt_pkg::CNT_W_MAX, rt_pkg::rec_kind_e, rt_pkg::viol_t, rt_pkg::rec_t;
+  import rt_pkg::cap_state_e, rt_pkg::limits_t, rt_pkg::trig_cfg_t, rt_pkg::post_cfg_t;
 #(
     parameter int unsigned DATA_W = 16,
     parameter int unsigned ADDR_W = 4,
@@ -13,9 +18,83 @@ module tb_regs
     parameter int unsigned TCNT_W = 8
 );
 
+  // ---------------------------------------------------------------- constants of the specification
+  // Derived widths (Parameters): WCNT_W = max(TCNT_W, 7).
   localparam int unsigned LANES = DATA_W / 8;
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned WCNT_W = (TCNT_W > WCNT_W_MIN) ? TCNT_W : WCNT_W_MIN;
+  localparam int unsigned WCNT_W_FLOOR = 7;
+  localparam int unsigned WCNT_W = (TCNT_W > WCNT_W_FLOOR) ? TCNT_W : WCNT_W_FLOOR;
+  // Record FIFO entries, as CONFIG1 reports them (Record FIFO).
+  localparam int unsigned REC_FIFO_DEPTH = 4;
+  // Violation code width (Timing checker).
+  localparam int unsigned VIOL_W = 9;
+
+  // Register byte offsets (Registers).
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CONFIG0 = 12'h004;
+  localparam logic [11:0] REG_CONFIG1 = 12'h008;
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_STATUS = 12'h014;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h018;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h01C;
+  localparam logic [11:0] REG_TRIG_CTRL = 12'h020;
+  localparam logic [11:0] REG_TRIG_ADDR_VAL = 12'h024;
+  localparam logic [11:0] REG_TRIG_ADDR_MASK = 12'h028;
+  localparam logic [11:0] REG_TRIG_DATA_VAL = 12'h02C;
+  localparam logic [11:0] REG_TRIG_DATA_MASK = 12'h030;
+  localparam logic [11:0] REG_TRIG_VIOL_MASK = 12'h034;
+  localparam logic [11:0] REG_PRE_DEPTH = 12'h038;
+  localparam logic [11:0] REG_POST_COUNT = 12'h03C;
+  localparam logic [11:0] REG_LIMIT_AS = 12'h040;
+  localparam logic [11:0] REG_LIMIT_CS = 12'h044;
+  localparam logic [11:0] REG_LIMIT_ST = 12'h048;
+  localparam logic [11:0] REG_LIMIT_HOLD = 12'h04C;
+  localparam logic [11:0] REG_LIMIT_TIMEOUT = 12'h050;
+  localparam logic [11:0] REG_STAT_CYCLES = 12'h060;
+  localparam logic [11:0] REG_STAT_VIOL_CYCLES = 12'h064;
+  localparam logic [11:0] REG_STAT_VIOL_OR = 12'h068;
+  localparam logic [11:0] REG_SEQ_CTRL = 12'h070;
+  localparam logic [11:0] REG_TRIGA_CTRL = 12'h074;
+  localparam logic [11:0] REG_TRIGA_ADDR_VAL = 12'h078;
+  localparam logic [11:0] REG_TRIGA_ADDR_MASK = 12'h07C;
+  localparam logic [11:0] REG_TRIGA_DATA_VAL = 12'h080;
+  localparam logic [11:0] REG_TRIGA_DATA_MASK = 12'h084;
+  localparam logic [11:0] REG_TRIGA_VIOL_MASK = 12'h088;
+  // The buffer window: record i, word w at 0x800 + 16 i + 4 w.
+  localparam logic [11:0] WINDOW_BASE = 12'h800;
+
+  // Reset values other than 0 (Registers).
+  localparam logic [31:0] TRIG_CTRL_RST = 32'h0000_0130;
+  localparam logic [31:0] VIOL_MASK_RST = 32'h0000_01FF;
+  localparam logic [31:0] LIMIT_AS_RST = 32'd1;
+  localparam logic [31:0] LIMIT_CS_RST = 32'd1;
+  localparam logic [31:0] LIMIT_ST_RST = 32'd3;
+  localparam logic [31:0] LIMIT_HOLD_RST = 32'd1;
+  localparam logic [31:0] LIMIT_TO_RST = 32'd64;
+
+  // Field positions (Registers): CTRL commands, TRIG_CTRL and TRIGA_CTRL
+  // sources and kinds, the count N, SEQ_CTRL, POST_COUNT, STATUS.SEQ_ARMED.
+  localparam int unsigned CTRL_ARM = 0;
+  localparam int unsigned CTRL_STOP = 1;
+  localparam int unsigned CTRL_FORCE = 2;
+  localparam int unsigned TRIG_SRC_CYCLE = 0;
+  localparam int unsigned TRIG_SRC_VIOL = 1;
+  localparam int unsigned TRIG_SRC_TRIP = 2;
+  localparam int unsigned TRIG_KIND_RD = 4;
+  localparam int unsigned TRIG_KIND_WR = 5;
+  localparam int unsigned TRIG_COUNT_LSB = 8;
+  localparam int unsigned SEQ_EN_BIT = 0;
+  localparam int unsigned SEQ_WINDOW_LSB = 16;
+  localparam int unsigned POST_EN_BIT = 0;
+  localparam int unsigned POST_COUNT_LSB = 8;
+  localparam int unsigned STATUS_SEQ_ARMED = 24;
+  // STATUS state codes, driven on i_state as the capture control would.
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_PRE = 3'd1;
+  localparam logic [2:0] STATE_POST = 3'd2;
+  localparam logic [2:0] STATE_DONE = 3'd3;
+  localparam logic [2:0] STATE_STOPPED = 3'd4;
+
   localparam int unsigned WATCHDOG_CLOCKS = 400_000;
   localparam int unsigned HALF_PERIOD = 10;
   // The window holds 128 record slots of 16 bytes.
@@ -253,7 +332,7 @@ module tb_regs
     add_reg(REG_TRIG_ADDR_MASK, "TRIG_ADDR_MASK", ACC_RW, 1, ADDR_FIELD, 0);
     add_reg(REG_TRIG_DATA_VAL, "TRIG_DATA_VAL", ACC_RW, 1, DATA_FIELD, 0);
     add_reg(REG_TRIG_DATA_MASK, "TRIG_DATA_MASK", ACC_RW, 1, DATA_FIELD, 0);
-    add_reg(REG_TRIG_VIOL_MASK, "TRIG_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, 32'h1FF);
+    add_reg(REG_TRIG_VIOL_MASK, "TRIG_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, VIOL_MASK_RST);
     add_reg(REG_PRE_DEPTH, "PRE_DEPTH", ACC_RW, 1, PTR_FIELD, 0);
     add_reg(REG_POST_COUNT, "POST_COUNT", ACC_RW, 1, POST_COUNT_FIELD, 0);
     add_reg(REG_LIMIT_AS, "LIMIT_AS", ACC_RW, 1, TCNT_FIELD, LIMIT_AS_RST);
@@ -270,7 +349,7 @@ module tb_regs
     add_reg(REG_TRIGA_ADDR_MASK, "TRIGA_ADDR_MASK", ACC_RW, 1, ADDR_FIELD, 0);
     add_reg(REG_TRIGA_DATA_VAL, "TRIGA_DATA_VAL", ACC_RW, 1, DATA_FIELD, 0);
     add_reg(REG_TRIGA_DATA_MASK, "TRIGA_DATA_MASK", ACC_RW, 1, DATA_FIELD, 0);
-    add_reg(REG_TRIGA_VIOL_MASK, "TRIGA_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, 32'h1FF);
+    add_reg(REG_TRIGA_VIOL_MASK, "TRIGA_VIOL_MASK", ACC_RW, 1, VIOL_FIELD, VIOL_MASK_RST);
   endfunction
 
   function automatic int find_reg(logic [11:0] addr);
@@ -691,7 +770,7 @@ module tb_regs
   endtask
 
   task automatic set_idle_inputs();
-    cb_s.cap_state  <= CAP_IDLE;
+    cb_s.cap_state  <= cap_state_e'(STATE_IDLE);
     cb_s.capturing  <= 1'b0;
     cb_s.triggered  <= 1'b0;
     cb_s.held       <= '0;
@@ -705,7 +784,7 @@ module tb_regs
 
   task automatic set_capturing(logic on);
     cb_s.capturing <= on;
-    cb_s.cap_state <= on ? CAP_PRE : CAP_IDLE;
+    cb_s.cap_state <= cap_state_e'(on ? STATE_PRE : STATE_IDLE);
   endtask
 
   task automatic do_reset(int unsigned count);
@@ -925,7 +1004,7 @@ module tb_regs
     write_expect("IRQ_STATUS while capturing", REG_IRQ_STATUS, '1, 4'hF, 1'b0);
     // The same guarded writes are accepted once capture has ended.
     set_capturing(1'b0);
-    cb_s.cap_state <= CAP_STOPPED;
+    cb_s.cap_state <= cap_state_e'(STATE_STOPPED);
     clocks(1);
     foreach (reg_map[idx]) begin
       if (reg_map[idx].guarded) begin
@@ -948,11 +1027,11 @@ module tb_regs
       cb_s.held <= (PTR_W + 1)'(held_values[pick]);
       cb_s.triggered <= 1'b1;
       cb_s.trig_index <= PTR_W'(held_values[pick] / 2);
-      cb_s.cap_state <= CAP_DONE;
+      cb_s.cap_state <= cap_state_e'(STATE_DONE);
       clocks(1);
       read_expect("STATUS with records held", REG_STATUS, {
-                  8'd0, 8'(held_values[pick] / 2), 8'(held_values[pick]), 4'd0, 1'b1, CAP_DONE}, '1,
-                  1'b0);
+                  8'd0, 8'(held_values[pick] / 2), 8'(held_values[pick]), 4'd0, 1'b1, STATE_DONE},
+                  '1, 1'b0);
       /*verilator unroll_disable*/
       for (int index = 0; index < held_values[pick]; index++) begin
         /*verilator unroll_disable*/
@@ -1545,12 +1624,12 @@ module tb_regs
                    1'b1);
       read_expect({"locked value kept ", reg_map[idx].name}, reg_map[idx].addr, value, '1, 1'b0);
     end
-    cb_s.cap_state <= CAP_POST;
+    cb_s.cap_state <= cap_state_e'(STATE_POST);
     clocks(1);
     write_expect("locked in POST, POST_COUNT", REG_POST_COUNT, 32'h0000_0101, 4'hF, 1'b1);
     write_expect("locked in POST, SEQ_CTRL", REG_SEQ_CTRL, 32'h0001_0001, 4'hF, 1'b1);
     set_capturing(1'b0);
-    cb_s.cap_state <= CAP_DONE;
+    cb_s.cap_state <= cap_state_e'(STATE_DONE);
     clocks(1);
     write_expect("unlocked in DONE, POST_COUNT", REG_POST_COUNT, 32'h0000_0101, 4'hF, 1'b0);
     read_expect("unlocked in DONE, POST_COUNT", REG_POST_COUNT, 32'h0000_0101, '1, 1'b0);
@@ -1559,7 +1638,7 @@ module tb_regs
     /*verilator unroll_disable*/
     for (int pass = 0; pass < 4; pass++) begin
       cb_s.seq_armed <= pass[0];
-      cb_s.cap_state <= pass[1] ? CAP_PRE : CAP_DONE;
+      cb_s.cap_state <= cap_state_e'(pass[1] ? STATE_PRE : STATE_DONE);
       cb_s.capturing <= pass[1];
       clocks(1);
       read_expect($sformatf("STATUS.SEQ_ARMED %0d", pass[0]), REG_STATUS, {
