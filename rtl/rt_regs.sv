@@ -652,6 +652,46 @@ module rt_regs
   a_no_ro_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_req_valid && i_req_we && (win_sel || reg_ro || !reg_mapped)) |-> o_req_err);
+  // ARM pulses in the clock after the ACK clock of a CTRL write with ARM set.
+  a_arm_from_ctrl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (o_arm == $past(
+      i_wr_valid && (wr_byte_adr == REG_CTRL) && i_wr_sel[0] && i_wr_dat[CTRL_ARM]
+  )));
+  // Statistics: ARM clears them, and a record offered in the ARM pulse clock
+  // is not counted; otherwise each counter adds one per counted record (for
+  // STAT_VIOL_CYCLES one with a nonzero code), saturates at 2^32 - 1 and
+  // never wraps, and the read path shows it.
+  a_stat_arm_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    arm_r |=> ((stat_cycles_r == '0) && (stat_viol_cycles_r == '0) && (stat_viol_or_r == '0)));
+  a_stat_cycles_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!arm_r && (stat_cycles_r != STAT_MAX)) |=> (stat_cycles_r == $past(
+      stat_cycles_r
+  ) + STAT_W'($past(
+      i_stat_valid
+  ))));
+  a_stat_cycles_saturate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!arm_r && (stat_cycles_r == STAT_MAX)) |=> (stat_cycles_r == STAT_MAX));
+  a_stat_viol_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!arm_r && (stat_viol_cycles_r != STAT_MAX)) |=> (stat_viol_cycles_r == $past(
+      stat_viol_cycles_r
+  ) + STAT_W'($past(
+      i_stat_valid && (i_stat_viol != '0)
+  ))));
+  a_stat_viol_saturate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!arm_r && (stat_viol_cycles_r == STAT_MAX)) |=> (stat_viol_cycles_r == STAT_MAX));
+  // STAT_VIOL_CYCLES counts some of the records STAT_CYCLES counts.
+  a_stat_viol_le_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stat_viol_cycles_r <= stat_cycles_r);
+  a_stat_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_req_valid && !i_req_we && (req_byte_adr inside {REG_STAT_CYCLES, REG_STAT_VIOL_CYCLES}))
+    |-> (!o_req_err && (o_req_rdata == ((req_byte_adr == REG_STAT_CYCLES) ?
+      stat_cycles_r : stat_viol_cycles_r))));
 `endif
 
 endmodule
