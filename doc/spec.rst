@@ -776,10 +776,13 @@ Verification
   count allows; one ACK or ERR per request and none outside a bus cycle; the
   decoder idle in the clock after an idle sample; each checker flag if and only
   if its rule holds; in sequence mode the trigger fires only on a B event at
-  most WINDOW clocks after an A event since the last ARM. Each at the default
-  and at the widest parameter set, the capture control also at DEPTH 16, 32,
-  64 and 128. The wrappers observe the units' ports only; each property is
-  also a concurrent assertion in its module.
+  most WINDOW clocks after an A event since the last ARM; the statistics
+  count one per counted record, saturate at 2^32 - 1 without wrapping and
+  clear on ARM. Each at the default and at the widest parameter set, the
+  capture control also at DEPTH 16, 32, 64 and 128. The properties are
+  stated at the units' ports (the statistics proof also ties the counters
+  inside rt_regs to its model, as induction lemmas); each property is also a
+  concurrent assertion in its module.
 - Coverage (``make coverage``): line and branch points of the RTL, 90 % each,
   and the test plan's cover points in the top-level bench: each record kind,
   violation bit, capture state and transition, trigger source firing at N = 1,
