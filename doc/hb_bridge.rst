@@ -152,6 +152,11 @@ A strobe already active when reset is released is decoded as a cycle whose
 first strobe sample is the first sample after reset (the pin registers hold
 inactive values during reset).
 
+The units' combinational outputs are not gated by reset: in a clock with
+``i_rst_n`` low, a request offered or a bad-cycle pulse of the host unit
+reaches the queue and the error unit, which reset at the same edge, so it is
+dropped.
+
 Host side
 =========
 
