@@ -51,12 +51,13 @@ Each block has its own top, unit prefix, file list, specification and tests, and
   `rtl/ribbon_trace.f`), `hb_*` (file list `rtl/hb_bridge.f`); `rtl/lint_waivers.vlt` holds the
   Verilator waivers (there are none).
 - `tb/unit/`: unit benches; `tb/top/`: the ribbon-trace top-level bench and its cover points
-  (`rt_top_cover.sv`); `tb/hb_top/`: the hb_bridge bench and the system test; `tb/common/`: the
-  BFM-ported host-bus model, the Wishbone master and protocol checker; `tb/gls/`: the reset check of
-  a synthesized netlist. Each test folder registers its tests in a `test.mk`.
+  (`rt_top_cover.sv`); `tb/hb_top/`: the hb_bridge bench, its cover points (`hb_top_cover.sv`) and
+  the system test; `tb/common/`: the BFM-ported host-bus model, the Wishbone master and protocol
+  checker; `tb/gls/`: the reset checks of the synthesized netlists (`tb_gls_reset.sv`,
+  `tb_gls_hb_reset.sv`). Each test folder registers its tests in a `test.mk`.
 - `tb/coverage.mk`, `tb/coverage_exclusions.txt`: the coverage target and its one exclusion file.
-- `tests/cases/mutants.tsv`: the table of deliberate test bugs of `make mutants` (`tests/mutants.mk`,
-  `tests/mutant_run.sh`). No test input is taken from elsewhere, so there is no `tests/fixtures/`.
+- `tests/cases/mutants.tsv` (ribbon-trace) and `tests/cases/hb_mutants.tsv` (hb_bridge): the tables
+  of deliberate test bugs of `make mutants` (`tests/mutants.mk`, `tests/mutant_run.sh`). No test input is taken from elsewhere, so there is no `tests/fixtures/`.
 - `formal/`: SymbiYosys proofs (`*.sby`, wrappers `fv_*.sv`) and `formal/formal.mk`.
 - `flow/`: OpenROAD flow settings (`config.mk`, `constraint.sdc`), the layout report reader
   (`pnr_report.tcl`), the release targets (`release.mk`) and the elaboration checks (`elab.tcl`).
@@ -75,6 +76,8 @@ make run-NAME                                 # one test; logs in build/test/run
 make pnr PNR_SET=default                      # release check: layout, default parameters
 make pnr PNR_SET=max                          # release check: layout, widest parameters
 make gls                                      # release check: the synthesized netlist
+make pnr PNR_BLOCK=hb_bridge PNR_SET=default  # the same for hb_bridge (also PNR_SET=max)
+make gls GLS_BLOCK=hb_bridge
 ```
 
 - `lint`: Verilator `-Wall --lint-only` and slang `-Wextra` on each block's RTL at its default,
@@ -92,20 +95,25 @@ make gls                                      # release check: the synthesized n
 - `coverage`: merges the coverage data of every test run with verilator_coverage, counts the line and
   branch points of the files in `rtl/` (both blocks) after the exclusions of
   `tb/coverage_exclusions.txt` (each with its reason), fails below 90 % lines or 90 % branches or on
-  any data it cannot read, and prints the test plan's cover bins (`tb/top/rt_top_cover.sv`) with
-  every bin no test hits.
-- `mutants`: applies each of the 30 one-line faults of `tests/cases/mutants.tsv` to a copy of the
-  tree under `build/mutants/`, builds and runs the test the table names, and fails on a survivor that
-  is not waived, on a build error, a time-out or a stale table line (none of which is a kill).
+  any data it cannot read, and counts the test plans' cover bins of each block on their own
+  (`tb/top/rt_top_cover.sv`, `tb/hb_top/hb_top_cover.sv`), listing every bin no test hits; a cover
+  file that gives no bin fails it.
+- `mutants`: applies each of the 30 one-line faults of each block's table (`tests/cases/mutants.tsv`,
+  `tests/cases/hb_mutants.tsv`) to a copy of the tree under `build/mutants/`, builds and runs the
+  test the table names, judges each table on its own (30 faults, 15 control and 15 datapath, at
+  most two waived), and fails on a survivor that is not waived, on a build error, a time-out or a
+  stale table line (none of which is a kill).
 - `pnr` (outside CI): the stock OpenROAD flow on sky130hd, slow (ss, 100 C, 1.60 V) and fast (ff,
   -40 C, 1.95 V) corners, 20 ns clock, 4 ns input and output delays on every port; then
   `flow/pnr_report.tcl` fails on an unrouted net, a router DRC or antenna violation, a port without a
   delay, or negative setup or hold slack at either corner (timed per corner on the final database
   with its extracted parasitics). `make pnr-report` reads a finished run again.
-- `gls` (outside CI): the flow's synthesis of the default set; (a) `top_nominal` on the netlist with
-  the kit's sky130hd cell models in Verilator, (b) `tb/gls/tb_gls_reset.sv` in Icarus: all flops and
-  the data pins start unknown, and from the last reset clock on every output (o_wb_ack, o_wb_err,
-  o_irq, o_trig, o_wb_dat) must be known.
+- `gls` (outside CI): the flow's synthesis of the default set; (a) a top-level test on the netlist
+  with the kit's sky130hd cell models in Verilator (`top_nominal`; for hb_bridge
+  `hb_top_random_d16_b2_s1`), (b) the block's reset bench of `tb/gls/` in Icarus: all flops and the
+  data pins start unknown, and from the last reset clock on every output (ribbon-trace: o_wb_ack,
+  o_wb_err, o_irq, o_trig, o_wb_dat; hb_bridge: rdy_n, the output enable, CYC, STB and the error
+  status) must be known; then bus traffic must end as the specification says.
 
 Tests register themselves in a `test.mk` beside their bench (see the comment in the Makefile). The
 ribbon-trace top-level bench drives the pins with the host model of `tb/common` (ported from the
@@ -131,16 +139,17 @@ What was run, and what it gave (each figure names the make target that measured 
 
 - `make lint`: clean for both blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, both blocks, three sets each.
-- `make formal`: 45 tasks (33 of ribbon-trace, 12 of hb_bridge), all PASS: full proofs by abc pdr
+- `make formal`: 56 tasks (36 of ribbon-trace, 20 of hb_bridge), all PASS: full proofs by abc pdr
   or k-induction, and cover runs that show the properties are not vacuous. ribbon-trace: the capture control at DEPTH 16, 32, 64
   (default set) and 128 (widest set), each as a model task (abc pdr: the ports against the wrapper's
   model of the specification) and a property task (k-induction: pointers never overrun, pre-trigger
   count exact, post-trigger count never exceeded, with the model's checks assumed; both must pass);
   the cycle decoder and timing checker at the default and widest counter widths; the trigger's
   sequence window at the default and widest data widths, with the full 16-bit WINDOW; the Wishbone
-  slave. hb_bridge: its four properties at WBUF_DEPTH 2 and 0 and at DATA_W 16, with i_wb_timeout
-  held at 1 to 3 in the proofs (see Known issues).
-- `make test`: 178 tests (141 of ribbon-trace, 37 of hb_bridge with the system test), all pass, none
+  slave; the statistics (one per counted record, saturating at 2^32 - 1 without wrapping, cleared on
+  ARM; `regs_stats`). hb_bridge: its four properties at four parameter sets with i_wb_timeout free
+  (section below).
+- `make test`: 190 tests (142 of ribbon-trace, 48 of hb_bridge with the system test), all pass, none
   a known failure. The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
   DATA_W 8, 16 and 32 (nine builds), each with sequence mode off, sequence mode on, and the
   post-trigger stop count on (513 lines):
@@ -163,21 +172,25 @@ What was run, and what it gave (each figure names the make target that measured 
   `tb/coverage_exclusions.txt`: the two packages and ribbon_trace.sv (no statements), and the
   assertion-only code of six ribbon-trace units. Never hit: a `case` of `hb_host.sv` and of
   `hb_wb_master.sv` each (the FSMs' default items) and the statistics' saturation branch of
-  `rt_regs.sv`. Cover points: 98 of 99 bins hit; `c_err_locked_arm_clock` is not (Known issues).
-- `make mutants`: 30 faults (15 control, 15 datapath, drawn once with shuf, seed
-  20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor waived as equivalent (m09,
-  Known issues), 0 errors.
-- `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
-  empty HOME): passed in 24.5 min (1,469 s) on this 8-core machine.
-- `make gls` (default set; synthesized netlist of the RTL at commit 20ed1cb, whose rtl/ is the
-  same as this commit's): (a) `top_nominal` on the netlist with the kit's sky130hd cell models in
-  Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
+  `rt_regs.sv` (proven by `regs_stats` instead; Known issues). Cover points: all 99 bins of
+  `rt_top_cover` and all 58 of `hb_top_cover` hit.
+- `make mutants`: ribbon-trace's 30 faults (`tests/cases/mutants.tsv`, 15 control, 15 datapath,
+  drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor
+  waived as equivalent (m09, Known issues), 0 errors; hb_bridge's 30 (section below): 30 killed.
+- `.ci/run` (all six targets, in a clean clone of this tree before its README edit, CI=true, empty
+  HOME): passed in 29 min (1,735 s) on this 8-core machine, with a layout run taking 4 of its cores.
+- `make gls` (default set; synthesized netlist of the RTL at commit e99671d, 9,791 cell instances;
+  rtl/ differs from this commit's in assertions only, which synthesis does not read): (a)
+  `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
   values: every output (o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat) known from the last reset
   clock on for 327 clocks, and 66 register and window reads each with exactly one of ACK or ERR.
   The netlist build runs at -O0: Verilator 5.052 at -O2 gives wrong window reads on the kit's cell
   models (the same netlist with the cells' Liberty functions passes at -O2, and Icarus shows no
   difference between the two).
-- `make pnr PNR_SET=default` (RTL of this commit; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V;
+- `make pnr PNR_SET=default` (RTL at commit 20ed1cb: rtl/ has since changed in assertions, which
+  synthesis does not read, and in rt_trigger's event terms, rewritten with one term, which a Yosys
+  equivalence check of the two rt_trigger versions at the default parameters, run by hand and not a
+  make target, proved equivalent; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V;
   20 ns clock; 4 ns input and output delays on every port): all 10,734 signal nets routed, no router
   DRC or antenna violation; worst slack: slow setup +5.153 ns, hold +0.763 ns; fast setup +11.613 ns,
   hold +0.252 ns; 9,900 cells after synthesis, 17,285 standard cells placed (0.193 mm2 of cells on a
@@ -200,19 +213,33 @@ unless a release target is named):
 
 - `make lint`, `make elab`: clean at the default set, the narrowest (DATA_W 8, ADDR_W 1,
   WBUF_DEPTH 0) and the widest (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8).
-- `make formal`: 12 tasks, all PASS: one Wishbone access per host cycle and none outside one
+- `make formal`: 20 tasks, all PASS: one Wishbone access per host cycle and none outside one
   (`hb_access`); rdy_n never released before a read's or non-posted write's answer (`hb_ready`); every
   host cycle within the bound (N + 1) x (T_eff + 2) + 1 wait states (`hb_bound`); CYC and STB held
   until ACK, ERR or the timeout, and an access never longer than T_eff + 1 clocks (`hb_wb`); each at
-  WBUF_DEPTH 2 and 0 (DATA_W 8) and at WBUF_DEPTH 2, DATA_W 16. Each is also a concurrent assertion in
-  the RTL.
-- `make test`: 37 tests: unit benches of hb_wbuf, hb_wb_master and hb_err; the block's top-level bench
-  (host model from `tb/common`, a Wishbone memory model with random wait states, ERR, ACK with ERR and
-  no answer, and a reference model that predicts every Wishbone access, host read value, wait-state
-  count and the error status every clock), directed and random on fixed seeds at DATA_W 8, 16 and 32
-  with WBUF_DEPTH 0, 2 and 8, with reset in operation and abandoned strobes; and `hb_sys`, the system
-  test with ribbon_trace.
-- `make coverage` counts its files with ribbon-trace's.
+  four sets (DATA_W, ADDR_W, WBUF_DEPTH): the default (16, 4, 2), the widest (32, 16, 8), (8, 2, 2)
+  and the narrowest with writes not posted (8, 1, 0), with i_wb_timeout free (0 to 255, changing in
+  any clock), by k-induction with invariants that tie the wrapper's observers to the units' state;
+  and a cover run (`hb_cover`) at the same sets that reaches a read released, a timeout, a full
+  queue, a timeout input changing during an access and a host cycle of exactly the bound. The host
+  is assumed to hold each strobe until it sees ready (Known issues). Each property is also a
+  concurrent assertion in the RTL.
+- `make test`: 48 tests: unit benches of hb_host (a clock-by-clock model of the host side at five
+  parameter sets, directed and random), hb_wbuf, hb_wb_master and hb_err; the block's top-level
+  bench (host model from `tb/common`, a Wishbone memory model with random wait states, ERR, ACK with
+  ERR and no answer, and a reference model that predicts every Wishbone access, host read value,
+  wait-state count and the error status every clock), directed and random on fixed seeds at DATA_W
+  8, 16 and 32 with WBUF_DEPTH 0, 2 and 8, with reset in operation and abandoned strobes (also while
+  the queue is full); and `hb_sys`, the system test with ribbon_trace.
+- `make coverage`: its RTL counts with ribbon-trace's (above); the test plan's 58 cover bins
+  (`tb/hb_top/hb_top_cover.sv`, doc/hb_bridge.rst, Test plan) are all hit.
+- `make mutants`: its own 30 faults (`tests/cases/hb_mutants.tsv`, 15 control, 15 datapath, drawn
+  once with shuf, seed 20261219, across hb_host, hb_wbuf, hb_wb_master, hb_err and hb_bridge): 30 killed by their tests (in every run a failed RTL assertion is among the errors),
+  none survived, 0 errors.
+- `make gls GLS_BLOCK=hb_bridge` (default set, netlist of the RTL of this commit; 698 cell
+  instances): (a) `hb_top_random_d16_b2_s1` on the netlist in Verilator: TEST PASSED, 41,844 checks;
+  (b) Icarus from unknown values: every reset and control output known from the last reset clock on,
+  then 9 host cycles and 7 accesses as the specification says: TEST PASSED, 199 checks. PASSED.
 - `make pnr PNR_BLOCK=hb_bridge PNR_SET=default`: all 928 signal nets routed, no router DRC or antenna
   violation; worst slack at 20 ns: slow setup +8.863 ns, hold +0.913 ns; fast setup +11.631 ns, hold
   +0.257 ns; 698 cells after synthesis, 1,187 standard cells placed (0.0109 mm2 on a 0.0246 mm2 die).
@@ -220,7 +247,8 @@ unless a release target is named):
 - `make pnr PNR_BLOCK=hb_bridge PNR_SET=max` (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8): all 1,777 signal
   nets routed, no router DRC or antenna violation; slow setup +8.720 ns, hold +0.909 ns; fast setup
   +11.544 ns, hold +0.255 ns; 1,359 cells after synthesis, 2,662 placed (0.0309 mm2 on a 0.0718 mm2
-  die). 19 minutes on 2 cores. Both layouts ran on the RTL of this commit.
+  die). 19 minutes on 2 cores. Both layouts were run again on the RTL of this commit (4 and 8 minutes
+  on 3 cores), with the same figures.
 
 
 ## Known issues
@@ -233,24 +261,19 @@ unless a release target is named):
   Best figures, from the second attempt's global route: 54,685 instances, 27,126 nets, worst setup
   slack +4.15 ns and worst hold slack +0.26 ns over the slow and fast corners (before detailed route
   and extraction).
-- hb_bridge has no mutant set yet: its 30 one-line faults are still to be drawn and kept like
-  ribbon-trace's.
-- The hb_bridge proofs keep i_wb_timeout at 1 to 3 clocks: with it free, abc pdr had not finished
-  after 11 minutes. The bound and the other properties are proven for those timeouts only; longer
-  timeouts are covered by simulation (`hb_wb_master_timeouts`, the random rounds). The proofs run at
-  DATA_W 8 and 16 and WBUF_DEPTH 0 and 2, not at the widest set (DATA_W 32, WBUF_DEPTH 8).
-- Cover bin `c_err_locked_arm_clock` (a locked register write decided in the ARM pulse clock) is not
-  hit at the top level: the Wishbone master of `tb/common` does not start a request in the clock
-  after a response unless it holds STB. The register unit bench covers the case (`regs_arm_lock`,
-  directed and in random traffic).
+- The hb_bridge proofs assume a host that holds each strobe until it sees ready, as the reference
+  BFM does: abandoned cycles (a strobe that ends before ready), and with them the bound's case
+  N <= ENTRIES + 1 of doc/hb_bridge.rst (Bound on a host cycle), are checked in simulation only
+  (`hb_top_abandon`, `hb_top_issue_abandon`, the hb_host unit bench and the random rounds).
 - Mutant m09 (reset value of rt_trig_seq's window counter) survives and is waived: the counter is
   loaded by every stage-A event before it is read, so its reset value never reaches an output. A
   SymbiYosys miter of the two designs from reset (abc pdr) passed; eqy cannot show it, as it starts
   the registers from any value.
 - `make gls` builds the netlist at -O0: Verilator 5.052 at -O2 returns wrong window reads on the
   kit's sky130hd cell models (the netlist with the cells' Liberty functions passes at -O2).
-- The statistics counters' saturation at 2^32 - 1 is not reached by any test (it needs 2^32 cycles);
-  it is the one RTL branch point `make coverage` reports as never hit.
+- The statistics counters' saturation at 2^32 - 1 is not reached by any simulation (it needs 2^32
+  cycles): it is proven (`regs_stats`) and asserted, but it stays the one RTL branch point
+  `make coverage` reports as never hit.
 - A limit written in the very clock a cycle closes is not tested: the timeout uses the limit of the
   close clock and the flags the limit of the clock after. Limit writes are refused while capturing,
   so this cannot reach a record or the statistics.
