@@ -206,8 +206,9 @@ never sees a ready for it; a write that had not been accepted is still
 accepted (and performed) when the queue has room. The host unit takes no new
 cycle until the abandoned request is done (read, non-posted write) or
 accepted (posted write); a strobe that begins meanwhile is decoded from its
-sample of the first clock the host unit is back in IDLE, with the address and
-data of that sample.
+sample of the first clock the host unit is back in IDLE (its class, lanes,
+address and data all from that sample), and a strobe that begins and ends
+meanwhile is not taken at all: no access, no bad-cycle count, no ready.
 
 Host-unit FSM
 -------------
@@ -646,7 +647,10 @@ The proofs run at four sets (DATA_W, ADDR_W, WBUF_DEPTH): the default
 narrowest with writes not posted (8, 1, 0), with i_wb_timeout free (any value,
 changing in any clock) and a host that holds each strobe until it sees ready.
 They are k-inductions: invariants tie the wrapper's observers to the units'
-state and are proven with the properties. A cover run at the same sets shows
+state and are proven with the properties. They run again with any host (a
+strobe may end at any clock): property 1 over the cycles the bridge takes,
+an abandoned cycle's request performed once before the next cycle is taken,
+and N counting a request still held in ISSUE. A cover run at the same sets shows
 that the environment reaches a read released, a timeout, a full queue, a
 timeout input that changes during an access and a host cycle of exactly
 W_max wait states.

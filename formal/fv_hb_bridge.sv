@@ -2,7 +2,9 @@
 // four block properties at the top-level ports, i_wb_timeout free, and the
 // invariants on the design's state that make them inductive. CHECK selects the
 // property: 1 one access per host cycle, 2 rdy_n only after the answer, 3 the
-// wait-state bound, 4 the Wishbone master (0: the invariants only).
+// wait-state bound, 4 the Wishbone master (0: the invariants only). HOLD 1: the
+// host holds each strobe until it has seen ready; HOLD 0: any host, which may
+// end a strobe at any clock and so abandon its cycle.
 module fv_hb_bridge
   import hb_pkg::*;
 #(
@@ -12,6 +14,7 @@ module fv_hb_bridge
     parameter  int unsigned        WBUF_DEPTH = 2,
     parameter  logic        [31:0] ERR_VALUE  = 32'hDEAD_BEEF,
     parameter  int unsigned        CHECK      = 1,
+    parameter  bit                 HOLD       = 1'b1,
     localparam int unsigned        LANES      = DATA_W / 8
 ) (
     input logic              i_clk,
@@ -112,13 +115,26 @@ module fv_hb_bridge
     end
   end
 
-  // First strobe sample of a host cycle and its class.
+  // First strobe sample of a strobe, and the class of a sample.
   logic first;
   logic first_bad;
   logic first_waited;  // a read, or a write that is not posted
   assign first = s_strobe && !p_strobe_r;
   assign first_bad = !s_cs_r || (s_rd_r && (|s_wr_r));
   assign first_waited = s_rd_r || (WBUF_DEPTH == 0);
+
+  // The sample the bridge takes a host cycle from (hb_bridge specification,
+  // Host cycle): the first strobe sample, but while the host unit is still
+  // busy with an abandoned request, the strobe's sample of the first clock it
+  // is back in IDLE (with that sample's class, address and data). A strobe
+  // that begins and ends meanwhile is not taken. mdl_state_r is that FSM as
+  // the specification states it (Host-unit FSM), driven by the pins and by
+  // the queue count the wrapper derives from the Wishbone pins; an invariant
+  // ties it to the host unit. With HOLD 1 it is the first strobe sample.
+  hb_host_state_e mdl_state_r;
+  logic           take;
+  logic           strobe_taken_r;  // the strobe of the previous sample was taken
+  assign take = HOLD ? first : (s_strobe && (mdl_state_r == HOST_IDLE));
 
   // The host holds each strobe until it has seen rdy_n low (since the last
   // reset): ready_seen_r is rdy_n low in a clock of this strobe before this one.
@@ -150,16 +166,20 @@ module fv_hb_bridge
       cyc_badr_r   <= '0;
       waits_r      <= '0;
       released_r   <= 1'b0;
-    end else if (first) begin
-      cyc_good_r   <= !first_bad;
-      cyc_waited_r <= !first_bad && first_waited;
-      cyc_read_r   <= !first_bad && s_rd_r;
-      cyc_badr_r   <= first_badr;
-      waits_r      <= waits_now;
-      released_r   <= !hb_rdy_n;
-    end else if (s_strobe) begin
-      waits_r <= waits_now;
-      if (!hb_rdy_n) released_r <= 1'b1;
+    end else begin
+      if (take) begin
+        cyc_good_r   <= !first_bad;
+        cyc_waited_r <= !first_bad && first_waited;
+        cyc_read_r   <= !first_bad && s_rd_r;
+        cyc_badr_r   <= first_badr;
+      end
+      if (first) begin
+        waits_r    <= waits_now;
+        released_r <= !hb_rdy_n;
+      end else if (s_strobe) begin
+        waits_r <= waits_now;
+        if (!hb_rdy_n) released_r <= 1'b1;
+      end
     end
   end
 
@@ -180,14 +200,16 @@ module fv_hb_bridge
       cyc_prev_r <= 1'b0;
     end else begin
       cyc_prev_r <= wb_cyc;
-      if (first && !first_bad) n_good_r <= n_good_r + 1'b1;
+      if (take && !first_bad) n_good_r <= n_good_r + 1'b1;
       if (acc_start) n_start_r <= n_start_r + 1'b1;
       if (acc_end_seen) n_end_r <= n_end_r + 1'b1;
     end
   end
 
   // Requests ahead of the cycle at its first strobe sample (the queue count
-  // then): good cycles before it, less the accesses ended before this clock.
+  // then, and a request still held by the host unit after an abandoned
+  // cycle): good cycles taken before it, less the accesses ended before this
+  // clock.
   logic [CNT_W-1:0] n_pending;
   logic [CNT_W-1:0] n_ahead_r;
   assign n_pending = n_good_r - n_end_r - (acc_end_seen ? CNT_W'(1) : CNT_W'(0));
@@ -254,6 +276,60 @@ module fv_hb_bridge
     end
   end
 
+  // ------------------------------------------------------------ the host unit as specified
+  // The Host-unit FSM of the specification, for HOLD 0: the queue accepts a
+  // request when fewer than ENTRIES are in it (the pending requests less one
+  // held in ISSUE); a waited request is answered when its access ends, the
+  // only one pending; a strobe sample without strobe in ISSUE or WAIT
+  // abandons the cycle, which then ends in IDLE, not READY.
+  logic                       mdl_gone_r;
+  logic                       mdl_gone_now;
+  logic                       mdl_room;
+  logic                       mdl_answer;
+  hb_host_state_e             mdl_state_nxt;
+  logic           [CNT_W-1:0] mdl_q_count;
+  always_comb begin
+    mdl_q_count   = n_pending - CNT_W'(mdl_state_r == HOST_ISSUE);
+    mdl_room      = mdl_q_count < CNT_W'(ENTRIES);
+    mdl_answer    = (mdl_state_r == HOST_WAIT) && acc_end_now && (n_pending == CNT_W'(1));
+    mdl_gone_now  = mdl_gone_r || !s_strobe;
+    mdl_state_nxt = mdl_state_r;
+    case (mdl_state_r)
+      HOST_IDLE: begin
+        if (s_strobe) begin
+          if (first_bad) mdl_state_nxt = HOST_READY;
+          else if (!mdl_room) mdl_state_nxt = HOST_ISSUE;
+          else if (!first_waited) mdl_state_nxt = HOST_READY;
+          else mdl_state_nxt = HOST_WAIT;
+        end
+      end
+      HOST_ISSUE: begin
+        if (mdl_room) begin
+          if (cyc_waited_r) mdl_state_nxt = HOST_WAIT;
+          else if (mdl_gone_now) mdl_state_nxt = HOST_IDLE;
+          else mdl_state_nxt = HOST_READY;
+        end
+      end
+      HOST_WAIT: begin
+        if (mdl_answer) mdl_state_nxt = mdl_gone_now ? HOST_IDLE : HOST_READY;
+      end
+      default: begin
+        if (!s_strobe) mdl_state_nxt = HOST_IDLE;
+      end
+    endcase
+  end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mdl_state_r    <= HOST_IDLE;
+      mdl_gone_r     <= 1'b0;
+      strobe_taken_r <= 1'b0;
+    end else begin
+      mdl_state_r    <= mdl_state_nxt;
+      mdl_gone_r     <= ((mdl_state_r == HOST_ISSUE) || (mdl_state_r == HOST_WAIT)) && mdl_gone_now;
+      strobe_taken_r <= s_strobe && (take || strobe_taken_r);
+    end
+  end
+
   // ------------------------------------------------------------ invariants
   // Strengthening invariants for the k-induction: the observers above tied to
   // the design's state, read by hierarchical reference. They are proven with
@@ -282,12 +358,15 @@ module fv_hb_bridge
     assign q_entry[i] = u_dut.u_wbuf.entry_r[i];
   end
 
-  // The host cycle's own request is outside the queue (first strobe sample,
-  // or kept in ISSUE while the queue is full).
+  // The current strobe's own request is outside the queue (first strobe
+  // sample, or kept in ISSUE while the queue is full). With HOLD 0 it is
+  // outside until taken, and a request kept in ISSUE (its own, or an
+  // abandoned cycle's) is counted apart.
   logic host_busy;  // ISSUE or WAIT: the strobe is held
   logic own_out;
   assign host_busy = (host_state == HOST_ISSUE) || (host_state == HOST_WAIT);
-  assign own_out   = (host_state == HOST_IDLE) || (host_state == HOST_ISSUE);
+  assign own_out = HOLD ? ((host_state == HOST_IDLE) || (host_state == HOST_ISSUE)) :
+      !strobe_taken_r;
 
   // Queue shape: the write pointer is count entries past the read pointer;
   // the last entry is the one before the write pointer. Every entry held is a
@@ -330,9 +409,10 @@ module fv_hb_bridge
   logic [ CNT_W-1:0] set_started;
   logic [WAIT_W-1:0] rem_running;
   logic [WAIT_W-1:0] budget_started;
-  assign set_unstarted = CNT_W'(q_count) - CNT_W'(wb_cyc) + CNT_W'(own_out);
-  assign set_started   = n_ahead + CNT_W'(1) - set_unstarted;
-  assign rem_running   = wb_cyc ? (WAIT_W'(m_teff) - WAIT_W'(m_wait) + WAIT_W'(1)) : '0;
+  assign set_unstarted = CNT_W'(q_count) - CNT_W'(wb_cyc) + CNT_W'(own_out) +
+      CNT_W'(!HOLD && (host_state == HOST_ISSUE));
+  assign set_started = n_ahead + CNT_W'(1) - set_unstarted;
+  assign rem_running = wb_cyc ? (WAIT_W'(m_teff) - WAIT_W'(m_wait) + WAIT_W'(1)) : '0;
   always_comb begin
     budget_started = WAIT_W'(1);
     for (int k = 1; k <= int'(ENTRIES) + 2; k++) begin
@@ -346,14 +426,33 @@ module fv_hb_bridge
       a_hb_inv_pins :
       assert (s_cs_r == u_dut.u_host.cs_r && s_rd_r == u_dut.u_host.rd_r &&
               s_wr_r == u_dut.u_host.wr_r && s_addr_r == u_dut.u_host.addr_r);
-      // Host unit: rdy_n exact; no cycle is abandoned, as the host holds
-      // each strobe until ready; IDLE only after a sample without strobe.
       a_hb_inv_rdy_exact : assert (hb_rdy_n == !((host_state == HOST_READY) && s_strobe));
-      a_hb_inv_not_gone : assert (!u_dut.u_host.gone_r);
-      a_hb_inv_idle_gap : assert ((host_state == HOST_IDLE) == !p_strobe_r);
       a_hb_inv_gap_rdy : assert (p_strobe_r || rdy_n_prev_r);
+      if (HOLD) begin
+        // No cycle is abandoned, as the host holds each strobe until ready;
+        // IDLE only after a sample without strobe.
+        a_hb_inv_not_gone : assert (!u_dut.u_host.gone_r);
+        a_hb_inv_idle_gap : assert ((host_state == HOST_IDLE) == !p_strobe_r);
+      end else begin
+        // The host unit is the specified FSM; it holds the cycle of the
+        // strobe of the previous sample unless that cycle is abandoned.
+        a_hb_inv_model : assert (host_state == mdl_state_r && u_dut.u_host.gone_r == mdl_gone_r);
+        // Once a waited request is answered nothing is pending until the
+        // next cycle is taken.
+        if (((host_state == HOST_IDLE) || (host_state == HOST_READY)) && cyc_waited_r) begin
+          a_hb_inv_waited_done : assert (q_count == '0 && !wb_cyc);
+        end
+        a_hb_inv_taken :
+        assert ((host_state != HOST_IDLE || !strobe_taken_r) &&
+                (host_state != HOST_READY || strobe_taken_r) &&
+                (!host_busy || strobe_taken_r == !mdl_gone_r));
+      end
       if (host_busy) begin
-        a_hb_inv_busy : assert (s_strobe && !ready_seen_r && rdy_n_prev_r);
+        if (HOLD) begin
+          a_hb_inv_busy : assert (s_strobe && !ready_seen_r && rdy_n_prev_r);
+        end else begin
+          a_hb_inv_busy_any : assert (rdy_n_prev_r && !released_r);
+        end
         // The kept request is the cycle's own.
         a_hb_inv_cmd :
         assert (cyc_good_r && host_cmd.badr == cyc_badr_r && host_cmd.we == !cyc_read_r &&
@@ -390,8 +489,9 @@ module fv_hb_bridge
         end
       end
       a_hb_inv_teff_max : assert (teff_max_r != '0 && teff_max_r <= 9'd256);
-      // Counters since reset against the queue; N is at most the queue's size.
-      a_hb_inv_ahead : assert (n_ahead <= CNT_W'(ENTRIES));
+      // Counters since reset against the queue; N is at most the queue's size
+      // (and one request an abandoned cycle keeps in ISSUE, with HOLD 0).
+      a_hb_inv_ahead : assert (n_ahead <= CNT_W'(HOLD ? ENTRIES : ENTRIES + 1));
       a_hb_inv_n_end :
       assert (n_good_r - n_end_r - CNT_W'(acc_end_seen) ==
               CNT_W'(q_count) + CNT_W'(host_state == HOST_ISSUE));
@@ -410,9 +510,10 @@ module fv_hb_bridge
   end
 
   // ------------------------------------------------------------ environment
+  // With HOLD 0 the host is free: only the reset at the first clock.
   always_comb begin
     if (first_clk_r) assume (!i_rst_n);
-    if (!first_clk_r && s_strobe && !ready_seen_r) begin
+    if (HOLD && !first_clk_r && s_strobe && !ready_seen_r) begin
       // Sample n has the strobe and the host has not seen ready at an edge
       // of this strobe yet (rdy_n of clocks up to n-1): sample n+1 keeps it.
       assume (pin_strobe);
@@ -436,20 +537,40 @@ module fv_hb_bridge
         if (rdy_fall && cyc_good_r && !cyc_waited_r) begin
           a_hb_posted_room : assert (n_unstarted <= CNT_W'(ENTRIES));
         end
-        if (first && first_bad) begin
+        if (take && first_bad) begin
           a_hb_bad_no_room : assert (n_unstarted <= CNT_W'(ENTRIES));
+        end
+        // An abandoned cycle's request still runs, once: when the bridge
+        // takes its next cycle, the previous one's request has been accepted
+        // and, if waited on, its access has run and ended.
+        if (!HOLD && take) begin
+          if (cyc_waited_r) begin
+            a_hb_prev_done : assert (n_pending == '0 && n_unstarted == '0 && !wb_cyc);
+          end else if (cyc_good_r) begin
+            a_hb_prev_accepted : assert (n_pending <= CNT_W'(ENTRIES));
+          end
         end
       end
       if (CHECK == 2) begin
         // rdy_n low only on a sampled strobe.
         if (!hb_rdy_n) begin
           a_hb_rdy_on_strobe : assert (s_strobe);
+          // ... and only to the strobe's own cycle, never to a strobe that
+          // began while an abandoned request was still running.
+          if (!HOLD) begin
+            a_hb_rdy_own_cycle : assert (strobe_taken_r);
+          end
         end
         // A read or non-posted write is released only in the clock after
         // its own access ended (CYC fell; the access's address is that of the
         // last CYC clock), with the answer's data for a read.
         if (rdy_fall && cyc_waited_r) begin
           a_hb_rdy_after_answer : assert (acc_end_seen && acc_adr_r == cyc_badr_r[31:2]);
+          // The access that ended is the last one taken (nothing is pending),
+          // not an abandoned cycle's to the same address.
+          if (!HOLD) begin
+            a_hb_rdy_own_answer : assert (n_pending == '0);
+          end
           if (cyc_read_r) begin
             a_hb_rdy_read_data : assert (!acc_we_r && hb_data == last_ans_r);
           end
@@ -515,6 +636,21 @@ module fv_hb_bridge
       c_timeout_moves : cover (wb_cyc && cyc_prev_r && teff_in != acc_teff_r);
       // A host cycle takes exactly the bound.
       c_bound_met : cover (s_strobe && rdy_fall && waits_now == w_max);
+      if (!HOLD) begin
+        // A read or non-posted write abandoned; a strobe taken after its
+        // first sample; one never taken.
+        c_abandoned_waited :
+        cover (p_strobe_r && !s_strobe && strobe_taken_r && !released_r && cyc_waited_r);
+        c_late_take : cover (take && !first);
+        c_strobe_dropped : cover (p_strobe_r && !s_strobe && !strobe_taken_r);
+      end
+      // With writes posted: a posted write abandoned while the queue is full,
+      // and so ENTRIES + 1 requests ahead of a strobe (without posting, a
+      // request waits in ISSUE only behind a posted write).
+      if (!HOLD && POSTED) begin
+        c_abandoned_issue : cover (mdl_state_r == HOST_ISSUE && mdl_gone_r && !cyc_waited_r);
+        c_ahead_max : cover (first && n_pending == CNT_W'(ENTRIES + 1));
+      end
     end
   end
 

@@ -1,8 +1,8 @@
 # hb_bridge property 3 (hb_bridge specification, Verification), at the ports: every
-# host cycle has at most (N + 1) x (T_eff + 2) + 1 wait states, N the requests ahead
-# at its first strobe sample, T_eff the largest effective timeout since reset. Sets
-# below; the host holds each strobe until it sees ready; i_wb_timeout free (0 to 255,
-# changing at any clock). smtbmc k-induction (depth 4). Run from build/formal.
+# strobe has at most (N + 1) x (T_eff + 2) + 1 wait states, N the requests pending (with
+# one an abandoned cycle holds in ISSUE) at its first strobe sample, T_eff the largest
+# since reset. prove_* tasks: a host holding each strobe until ready; any_*: any host.
+# i_wb_timeout free. smtbmc k-induction (depth 4). Run from build/formal.
 [tasks]
 # Sets (DATA_W, ADDR_W, WBUF_DEPTH; WB_BASE 0x100): default (16, 4, 2), widest
 # (32, 16, 8), DATA_W 8 posted (8, 2, 2), narrowest with writes not posted (8, 1, 0).
@@ -10,6 +10,11 @@ prove_b2_w16 b2_w16
 prove_b8_w32 b8_w32
 prove_b2 b2
 prove_b0 b0
+# The same sets with any host (HOLD 0): no strobe-holding assumption.
+any_b2_w16 b2_w16_any
+any_b8_w32 b8_w32_any
+any_b2 b2_any
+any_b0 b0_any
 
 [options]
 mode prove
@@ -25,6 +30,10 @@ b2_w16: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=16 -G ADDR_W=4 -G WBUF_DEPTH
 b8_w32: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=32 -G ADDR_W=16 -G WBUF_DEPTH=8 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
 b2: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=8 -G ADDR_W=2 -G WBUF_DEPTH=2 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
 b0: read_slang -DSYNTHESIS -G CHECK=3 -G DATA_W=8 -G ADDR_W=1 -G WBUF_DEPTH=0 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b2_w16_any: read_slang -DSYNTHESIS -G CHECK=3 -G HOLD=0 -G DATA_W=16 -G ADDR_W=4 -G WBUF_DEPTH=2 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b8_w32_any: read_slang -DSYNTHESIS -G CHECK=3 -G HOLD=0 -G DATA_W=32 -G ADDR_W=16 -G WBUF_DEPTH=8 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b2_any: read_slang -DSYNTHESIS -G CHECK=3 -G HOLD=0 -G DATA_W=8 -G ADDR_W=2 -G WBUF_DEPTH=2 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
+b0_any: read_slang -DSYNTHESIS -G CHECK=3 -G HOLD=0 -G DATA_W=8 -G ADDR_W=1 -G WBUF_DEPTH=0 --top fv_hb_bridge hb_pkg.sv hb_host.sv hb_wbuf.sv hb_wb_master.sv hb_err.sv hb_bridge.sv fv_hb_bridge.sv
 prep -top fv_hb_bridge
 # Out-of-range part selects ($shiftx) and don't-care constants of the design
 # become free values.
