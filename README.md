@@ -139,7 +139,7 @@ What was run, and what it gave (each figure names the make target that measured 
 
 - `make lint`: clean for both blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, both blocks, three sets each.
-- `make formal`: 56 tasks (36 of ribbon-trace, 20 of hb_bridge), all PASS: full proofs by abc pdr
+- `make formal`: 76 tasks (36 of ribbon-trace, 40 of hb_bridge), all PASS: full proofs by abc pdr
   or k-induction, and cover runs that show the properties are not vacuous. ribbon-trace: the capture control at DEPTH 16, 32, 64
   (default set) and 128 (widest set), each as a model task (abc pdr: the ports against the wrapper's
   model of the specification) and a property task (k-induction: pointers never overrun, pre-trigger
@@ -178,7 +178,7 @@ What was run, and what it gave (each figure names the make target that measured 
   drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor
   waived as equivalent (m09, Known issues), 0 errors; hb_bridge's 30 (section below): 30 killed.
 - `.ci/run` (all six targets, in a clean clone of this tree before its README edit, CI=true, empty
-  HOME): passed in 29 min (1,735 s) on this 8-core machine, with a layout run taking 4 of its cores.
+  HOME): passed in 26 min (1,577 s) on this 8-core machine, with a layout run taking 4 of its cores.
 - `make gls` (default set; synthesized netlist of the RTL at commit e99671d, 9,791 cell instances;
   rtl/ differs from this commit's in assertions only, which synthesis does not read): (a)
   `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
@@ -195,7 +195,15 @@ What was run, and what it gave (each figure names the make target that measured 
   DRC or antenna violation; worst slack: slow setup +5.153 ns, hold +0.763 ns; fast setup +11.613 ns,
   hold +0.252 ns; 9,900 cells after synthesis, 17,285 standard cells placed (0.193 mm2 of cells on a
   0.483 mm2 die, 40 %). About 2 h 15 min on 4 cores of a loaded machine.
-- `make pnr PNR_SET=max`: not routed (Known issues).
+- `make pnr PNR_SET=max` (DEPTH 128, DATA_W 32, ADDR_W 16, TS_W 24, TCNT_W 12, at 25 % core
+  utilization; RTL at commit c6bb60a, rtl/ since changed in assertions only; same corners, clock and
+  port delays): all 27,243 signal nets routed, no router DRC or antenna violation; worst slack: slow
+  setup +4.636 ns, hold +0.791 ns; fast setup +11.468 ns, hold +0.248 ns; 24,590 cells after
+  synthesis, 54,764 standard cells placed (0.591 mm2 of cells on a 2.014 mm2 die, 30 %). 134 min on
+  4 cores of a loaded machine, 1 h 44 min of it in detailed route. This is the third run at this
+  set: the first, on the release-1 RTL at 35 % utilization, left about 20,000 router violations
+  after its first detailed-route iteration and was stopped; the second, with these settings, was
+  stopped in detailed route when the work had to land.
 
 ## hb_bridge: host-bus to Wishbone bridge
 
@@ -213,7 +221,7 @@ unless a release target is named):
 
 - `make lint`, `make elab`: clean at the default set, the narrowest (DATA_W 8, ADDR_W 1,
   WBUF_DEPTH 0) and the widest (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8).
-- `make formal`: 20 tasks, all PASS: one Wishbone access per host cycle and none outside one
+- `make formal`: 40 tasks, all PASS: one Wishbone access per host cycle and none outside one
   (`hb_access`); rdy_n never released before a read's or non-posted write's answer (`hb_ready`); every
   host cycle within the bound (N + 1) x (T_eff + 2) + 1 wait states (`hb_bound`); CYC and STB held
   until ACK, ERR or the timeout, and an access never longer than T_eff + 1 clocks (`hb_wb`); each at
@@ -221,9 +229,13 @@ unless a release target is named):
   and the narrowest with writes not posted (8, 1, 0), with i_wb_timeout free (0 to 255, changing in
   any clock), by k-induction with invariants that tie the wrapper's observers to the units' state;
   and a cover run (`hb_cover`) at the same sets that reaches a read released, a timeout, a full
-  queue, a timeout input changing during an access and a host cycle of exactly the bound. The host
-  is assumed to hold each strobe until it sees ready (Known issues). Each property is also a
-  concurrent assertion in the RTL.
+  queue, a timeout input changing during an access and a host cycle of exactly the bound. The
+  `prove_*` and `cover_*` tasks take a host that holds each strobe until it sees ready, as the BFM
+  does; the `any_*` tasks (`-G HOLD=0`) take any host, whose strobe may end at any clock: the same
+  properties over the cycles the bridge takes, an abandoned cycle's request performed once before
+  the next is taken, and the bound with N counting a request still held in ISSUE (up to
+  ENTRIES + 1), with a cover run that reaches abandoned reads and writes and N = ENTRIES + 1. Each
+  property is also a concurrent assertion in the RTL.
 - `make test`: 48 tests: unit benches of hb_host (a clock-by-clock model of the host side at five
   parameter sets, directed and random), hb_wbuf, hb_wb_master and hb_err; the block's top-level
   bench (host model from `tb/common`, a Wishbone memory model with random wait states, ERR, ACK with
@@ -253,18 +265,6 @@ unless a release target is named):
 
 ## Known issues
 
-- `make pnr PNR_SET=max` (ribbon-trace, DEPTH 128, DATA_W 32, ADDR_W 16, TS_W 24, TCNT_W 12) has not
-  reached a routed result in two attempts. The first, on the release-1 RTL at 35 % core utilization,
-  left 19,852 router violations after the first detailed-route iteration (metal-2 shorts around the
-  128 x 89-bit buffer read multiplexer) and was stopped after two hours in detailed route; the
-  second, on this RTL at 25 % utilization, was stopped in detailed route when the work had to land.
-  Best figures, from the second attempt's global route: 54,685 instances, 27,126 nets, worst setup
-  slack +4.15 ns and worst hold slack +0.26 ns over the slow and fast corners (before detailed route
-  and extraction).
-- The hb_bridge proofs assume a host that holds each strobe until it sees ready, as the reference
-  BFM does: abandoned cycles (a strobe that ends before ready), and with them the bound's case
-  N <= ENTRIES + 1 of doc/hb_bridge.rst (Bound on a host cycle), are checked in simulation only
-  (`hb_top_abandon`, `hb_top_issue_abandon`, the hb_host unit bench and the random rounds).
 - Mutant m09 (reset value of rt_trig_seq's window counter) survives and is waived: the counter is
   loaded by every stage-A event before it is read, so its reset value never reaches an output. A
   SymbiYosys miter of the two designs from reset (abc pdr) passed; eqy cannot show it, as it starts
