@@ -96,20 +96,23 @@ $(1)_SEED  ?= 1
 $(1)_FLIST ?= $(RTL_F)
 ifeq ($$(filter $$($(1)_BUILD),$$(DEFINED_BUILDS)),)
 DEFINED_BUILDS += $$($(1)_BUILD)
-# The build's options and inputs, rewritten only when they change, so that a
-# build made with other flags (coverage or not) or sources is made again.
+# The build's Verilator options and inputs, in one place for the build and
+# its stamp.
+BUILD_OPTS_$$($(1)_BUILD) := $(VFLAGS) $$(if $$($(1)_TRACE),--trace) --top-module $$($(1)_TOP) \
+  $$($(1)_PARAMS) $$($(1)_DEFS) $$(foreach f,$$($(1)_FLIST),-f $$(f)) $$($(1)_SRCS)
+# The stamp is rewritten only when the options change, so that a build made
+# with other flags (coverage or not) or sources is made again.
 $(BUILD)/test/bin/$$($(1)_BUILD)/options.txt: FORCE
 	@mkdir -p $$(@D)
 	@tmp=$$@.$$$$$$$$; \
-	echo '$(VFLAGS) $$(if $$($(1)_TRACE),--trace) $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) $$($(1)_FLIST) $$($(1)_SRCS)' > $$$$tmp; \
+	echo '$$(BUILD_OPTS_$$($(1)_BUILD))' > $$$$tmp; \
 	if cmp -s $$$$tmp $$@; then rm -f $$$$tmp; else mv $$$$tmp $$@; fi
 $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(1)_FLIST),$$(shell cat $$(f))) \
     $(BUILD)/test/bin/$$($(1)_BUILD)/options.txt
 	@mkdir -p $$(@D)
 	@echo "build: $$($(1)_BUILD)"
-	@$(VERILATOR) $(VFLAGS) $$(if $$($(1)_TRACE),--trace) --Mdir $$(@D) -o V$$($(1)_TOP) \
-	  --top-module $$($(1)_TOP) $$($(1)_PARAMS) $$($(1)_DEFS) \
-	  $$(foreach f,$$($(1)_FLIST),-f $$(f)) $$($(1)_SRCS) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+	@$(VERILATOR) $$(BUILD_OPTS_$$($(1)_BUILD)) --Mdir $$(@D) -o V$$($(1)_TOP) \
+	  > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
 endif
 $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	@mkdir -p $$(@D)
