@@ -24,20 +24,20 @@ mut_rows = awk -F'\t' '!/^\#/ && !/^$$/ && $$1 != "id" { print FILENAME "\t" $$0
 mutants: tools-test
 	@for t in $(MUT_TABLES); do [ -f $$t ] || { echo "mutants: $$t missing" >&2; exit 1; }; done
 	@rm -rf $(MUT_DIR) && mkdir -p $(MUT_DIR)
-	@for t in $(MUT_TABLES); do \
-	awk -F'\t' -v want=$(MUT_COUNT) -v wmax=$(MUT_WAIVE_MAX) -v tests=" $(TESTS) " -v table=$$t ' \
-	  /^#/ || /^$$/ { next } \
-	  $$1 == "id" { next } \
-	  NF < 7 || NF > 8 { print "mutants: " table " line " NR " has " NF " columns" > "/dev/stderr"; bad = 1; next } \
-	  { n++; cls[$$2]++; if (index(tests, " " $$7 " ") == 0) { \
-	      print "mutants: " $$1 ": test " $$7 " is not registered" > "/dev/stderr"; bad = 1 } \
-	    if (NF == 8 && $$8 != "") waived++ } \
+	@$(mut_rows) | awk -F'\t' -v want=$(MUT_COUNT) -v wmax=$(MUT_WAIVE_MAX) -v tests=" $(TESTS) " \
+	    -v tables="$(MUT_TABLES)" ' \
+	  NF < 8 || NF > 9 { print "mutants: " $$1 ": row " $$2 " has " NF - 1 " columns" > "/dev/stderr"; bad = 1; next } \
+	  { n[$$1]++; cls[$$1, $$3]++; if (index(tests, " " $$8 " ") == 0) { \
+	      print "mutants: " $$2 ": test " $$8 " is not registered" > "/dev/stderr"; bad = 1 } \
+	    if (NF == 9 && $$9 != "") waived[$$1]++ } \
 	  END { \
-	    if (n != want) { print "mutants: " table ": " n " mutants, not " want > "/dev/stderr"; bad = 1 } \
-	    if (cls["control"] != want / 2 || cls["datapath"] != want / 2) { \
-	      print "mutants: " table ": " cls["control"] + 0 " control and " cls["datapath"] + 0 " datapath, not " want / 2 " each" > "/dev/stderr"; bad = 1 } \
-	    if (waived > wmax) { print "mutants: " table ": " waived " waivers, at most " wmax > "/dev/stderr"; bad = 1 } \
-	    exit bad }' $$t || exit 1; done
+	    nt = split(tables, table, " "); \
+	    for (k = 1; k <= nt; k++) { t = table[k]; \
+	      if (n[t] != want) { print "mutants: " t ": " n[t] + 0 " mutants, not " want > "/dev/stderr"; bad = 1 } \
+	      if (cls[t, "control"] != want / 2 || cls[t, "datapath"] != want / 2) { \
+	        print "mutants: " t ": " cls[t, "control"] + 0 " control and " cls[t, "datapath"] + 0 " datapath, not " want / 2 " each" > "/dev/stderr"; bad = 1 } \
+	      if (waived[t] > wmax) { print "mutants: " t ": " waived[t] " waivers, at most " wmax > "/dev/stderr"; bad = 1 } } \
+	    exit bad }'
 	@$(mut_rows) | awk -F'\t' '{ print $$1 " " $$2 }' > $(MUT_DIR)/ids.txt
 	@dup=$$(awk '{ print $$2 }' $(MUT_DIR)/ids.txt | sort | uniq -d); \
 	[ -z "$$dup" ] || { echo "mutants: ids in more than one row:" $$dup >&2; exit 1; }
