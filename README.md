@@ -177,8 +177,8 @@ What was run, and what it gave (each figure names the make target that measured 
 - `make mutants`: ribbon-trace's 30 faults (`tests/cases/mutants.tsv`, 15 control, 15 datapath,
   drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor
   waived as equivalent (m09, Known issues), 0 errors; hb_bridge's 30 (section below): 30 killed.
-- `.ci/run` (all six targets, in a clean clone of this tree before its README edit, CI=true, empty
-  HOME): passed in 26 min (1,577 s) on this 8-core machine, with a layout run taking 4 of its cores.
+- `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
+  empty HOME): passed in 21 min (1,236 s) on this 8-core machine.
 - `make gls` (default set; synthesized netlist of the RTL at commit e99671d, 9,791 cell instances;
   rtl/ differs from this commit's in assertions only, which synthesis does not read): (a)
   `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
