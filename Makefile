@@ -25,6 +25,24 @@ BLOCKS += hb_bridge
 hb_bridge_SETS  := default min max
 hb_bridge_min_G := DATA_W=8 ADDR_W=1 WBUF_DEPTH=0
 hb_bridge_max_G := DATA_W=32 ADDR_W=16 WBUF_DEPTH=8
+# The drive blocks (doc/pw_pwm.rst, doc/ot_trip.rst, doc/ud_port.rst,
+# doc/as_adc_seq.rst); each set names its parameters in its specification.
+BLOCKS += pw_pwm
+pw_pwm_SETS  := default min max
+pw_pwm_min_G := CNT_W=8
+pw_pwm_max_G := CNT_W=16 DT_W=16
+BLOCKS += ot_trip
+ot_trip_SETS  := default min max
+ot_trip_min_G := N_CH=1 BLANK_N=1
+ot_trip_max_G := N_CH=8 BLANK_N=8
+BLOCKS += ud_port
+ud_port_SETS  := default min max
+ud_port_min_G := CLK_DIV=16
+ud_port_max_G := CLK_DIV=65535
+BLOCKS += as_adc_seq
+as_adc_seq_SETS  := default min max
+as_adc_seq_min_G := SEQ_N=1 CS_N=1
+as_adc_seq_max_G := SEQ_N=16 CS_N=4
 
 ALL_RTL_SRCS := $(sort $(foreach b,$(BLOCKS),$(shell cat rtl/$(b).f)))
 

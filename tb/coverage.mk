@@ -6,7 +6,9 @@
 # `make test` and runs only the tests whose data is missing.
 COV_DIR        := $(BUILD)/cov
 COV_EXCL       := tb/coverage_exclusions.txt
-COV_COVER_SRCS := tb/top/rt_top_cover.sv tb/hb_top/hb_top_cover.sv
+# A block's test.mk adds its own cover file to COV_COVER_SRCS and sets
+# COV_INST_<module>.
+COV_COVER_SRCS += tb/top/rt_top_cover.sv tb/hb_top/hb_top_cover.sv
 # The instance name each file's bind gives its cover module (by module name,
 # the file's name without .sv); the bins are the labels below it.
 COV_INST_rt_top_cover := u_top_cover

@@ -6,7 +6,8 @@
 # that is not waived; on more than two waivers in a table; and on any mutant
 # whose build or run cannot decide (a build error, a time-out, a stale table
 # line or a crash).
-MUT_TABLES  ?= tests/cases/mutants.tsv tests/cases/hb_mutants.tsv
+# A block's test.mk adds its own table to MUT_TABLES.
+MUT_TABLES  += tests/cases/mutants.tsv tests/cases/hb_mutants.tsv
 MUT_DIR     := $(BUILD)/mutants
 MUT_COUNT   := 30
 MUT_WAIVE_MAX := 2
