@@ -20,6 +20,9 @@ endif
 ifeq ($(PNR_SET)_$(PNR_BLOCK),max_hb_bridge)
 export VERILOG_TOP_PARAMS = DATA_W 32 ADDR_W 16 WBUF_DEPTH 8
 endif
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_ot_trip)
+export VERILOG_TOP_PARAMS = N_CH 8 BLANK_N 8
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the adders map to slow ripple chains on sky130hd.
