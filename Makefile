@@ -29,7 +29,7 @@ hb_bridge_max_G := DATA_W=32 ADDR_W=16 WBUF_DEPTH=8
 # doc/as_adc_seq.rst); each set names its parameters in its specification.
 BLOCKS += pw_pwm
 pw_pwm_SETS  := default min max
-pw_pwm_min_G := CNT_W=8
+pw_pwm_min_G := CNT_W=8 DT_W=10
 pw_pwm_max_G := CNT_W=16 DT_W=16
 BLOCKS += ot_trip
 ot_trip_SETS  := default min max
@@ -100,11 +100,11 @@ TESTS :=
 include $(sort $(shell find tb -name test.mk))
 
 # SIM_VFLAGS builds a simulation without coverage counters (mutants, the
-# netlist test); the test builds add line, branch and cover-point coverage,
-# for make coverage.
+# netlist test); the test builds add line, branch, toggle, expression and
+# cover-point coverage, for make coverage.
 SIM_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2
-VFLAGS     := $(SIM_VFLAGS) --coverage-line --coverage-user
+VFLAGS     := $(SIM_VFLAGS) --coverage-line --coverage-user --coverage-toggle --coverage-expr
 
 # One build rule per build folder, however many tests share it.
 DEFINED_BUILDS :=
