@@ -23,6 +23,9 @@ endif
 ifeq ($(PNR_SET)_$(PNR_BLOCK),max_ot_trip)
 export VERILOG_TOP_PARAMS = N_CH 8 BLANK_N 8
 endif
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_pw_pwm)
+export VERILOG_TOP_PARAMS = CNT_W 16 DT_W 16
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the adders map to slow ripple chains on sky130hd.
