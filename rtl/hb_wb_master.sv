@@ -34,15 +34,21 @@ module hb_wb_master
   logic                            answered;
   logic                            tmo_hit;
 
+  // CYC depends on the state alone, and the end terms on the slave's answer:
+  // each in a block of its own, so a slave that answers combinationally,
+  // and the queue behind o_end, see no loop through the state logic.
+  assign access = (state_r == WBM_ACCESS);
+
   always_comb begin
-    access    = (state_r == WBM_ACCESS);
     answered  = i_wb_ack || i_wb_err;
     tmo_hit   = access && !answered && (wait_r == hb_tmo_eff(tmo_r));
     o_end     = access && (answered || tmo_hit);
     // ERR wins over a simultaneous ACK.
     o_end_err = access && i_wb_err;
     o_end_tmo = tmo_hit;
+  end
 
+  always_comb begin
     state_nxt = state_r;
     wait_nxt  = wait_r;
     tmo_nxt   = tmo_r;

@@ -39,10 +39,12 @@ module hb_wbuf
     return (ptr == PTR_LAST) ? '0 : ptr + 1'b1;
   endfunction
 
+  // An entry freed by a pop is free from the next clock: the Wishbone answer
+  // then never reaches the entries' write enables. Ready depends on the
+  // count alone, in its own statement, so the request path sees no loop.
+  assign o_in_ready = (count_r != COUNT_FULL);
+
   always_comb begin
-    // An entry freed by a pop is free from the next clock: the Wishbone
-    // answer then never reaches the entries' write enables.
-    o_in_ready = (count_r != COUNT_FULL);
     push       = i_in_valid && o_in_ready;
     wr_ptr_nxt = push ? ptr_inc(wr_ptr_r) : wr_ptr_r;
     rd_ptr_nxt = i_pop ? ptr_inc(rd_ptr_r) : rd_ptr_r;
