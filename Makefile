@@ -37,8 +37,8 @@ ot_trip_min_G := N_CH=1 BLANK_N=1
 ot_trip_max_G := N_CH=8 BLANK_N=8
 BLOCKS += ud_port
 ud_port_SETS  := default min max
-ud_port_min_G := CLK_DIV=16
-ud_port_max_G := CLK_DIV=65535
+ud_port_min_G := CLK_DIV=16 WR_WORDS=1 RX_DEPTH=14 TX_DEPTH=2 WB_TIMEOUT=1 GAP_BITS=2
+ud_port_max_G := CLK_DIV=65535 WR_WORDS=32 RX_DEPTH=256 TX_DEPTH=64 WB_TIMEOUT=65535 GAP_BITS=65535
 BLOCKS += as_adc_seq
 as_adc_seq_SETS  := default min max
 as_adc_seq_min_G := SEQ_N=1 CS_N=1
