@@ -20,6 +20,9 @@ endif
 ifeq ($(PNR_SET)_$(PNR_BLOCK),max_hb_bridge)
 export VERILOG_TOP_PARAMS = DATA_W 32 ADDR_W 16 WBUF_DEPTH 8
 endif
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_ud_port)
+export VERILOG_TOP_PARAMS = CLK_DIV 65535 WR_WORDS 32 RX_DEPTH 256 TX_DEPTH 64 WB_TIMEOUT 65535 GAP_BITS 65535
+endif
 ifeq ($(PNR_SET)_$(PNR_BLOCK),max_ot_trip)
 export VERILOG_TOP_PARAMS = N_CH 8 BLANK_N 8
 endif
