@@ -29,6 +29,9 @@ endif
 ifeq ($(PNR_SET)_$(PNR_BLOCK),max_pw_pwm)
 export VERILOG_TOP_PARAMS = CNT_W 16 DT_W 16
 endif
+ifeq ($(PNR_SET)_$(PNR_BLOCK),max_as_adc_seq)
+export VERILOG_TOP_PARAMS = SEQ_N 16 CS_N 4
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the adders map to slow ripple chains on sky130hd.
