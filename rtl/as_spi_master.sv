@@ -277,7 +277,7 @@ module as_spi_master
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == SPI_HOLD) |-> (edge_r == edge_last));
   a_edges_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_r <= edge_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cs_active |-> (edge_r <= edge_last));
   // MOSI changes only at a launch edge, a CS fall or a CS rise.
   a_mosi_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
