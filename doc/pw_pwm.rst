@@ -290,7 +290,7 @@ mode              reference high when
 ================= =============================
 up                c < C
 up-down, up       c < C
-up-down, down     c <= C
+up-down, down     c <= C and C > 0
 ================= =============================
 
 and the phase's *demand* is registered from it and the active force F of
@@ -315,7 +315,9 @@ up       min(C, P + 1) of P + 1    C = 0: never high; C > P: always
 up-down  2 x min(C, P) of 2 x P    C = 0: never high; C >= P: always
 ======== ========================= ===============================
 
-In up mode the high-side reference starts at the zero step (edge-aligned).
+C = 0 is never high in any state, also at a counter loaded as 0 counting
+down (the only way the counter shows 0 flagged down). In up mode the
+high-side reference starts at the zero step (edge-aligned).
 In up-down mode it is symmetric about the zero: high for the last C down
 steps (values C down to 1) and the first C up steps (0 to C - 1). At 0 % and
 100 % the demand is constant from the first clock those values are active,

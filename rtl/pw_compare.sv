@@ -25,8 +25,9 @@ module pw_compare
 
   always_comb begin
     // Counting down in up-down mode the value equal to the compare is high
-    // too, so the high time is exactly twice the compare, centred on zero.
-    if (i_mode_updown && i_dir) ref_high = ({1'b0, i_cnt} <= i_cmp);
+    // too, so the high time is exactly twice the compare, centred on zero; a
+    // compare of 0 is never high, even at a counter loaded as 0 counting down.
+    if (i_mode_updown && i_dir) ref_high = ({1'b0, i_cnt} <= i_cmp) && (i_cmp != '0);
     else ref_high = ({1'b0, i_cnt} < i_cmp);
     unique case (i_force)
       FORCE_OFF: dem_nxt = DEM_OFF;
