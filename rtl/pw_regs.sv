@@ -360,7 +360,9 @@ module pw_regs
   assign o_force_act   = force_act_r;
   assign o_dt_rise_act = dtr_act_r;
   assign o_dt_fall_act = dtf_act_r;
-  assign o_en_wr       = wr_outen && i_req_sel[0];
+  // An OUTEN write is never ERR, so its strobe skips the ERR decision: the
+  // enable's path into the output flops stays short.
+  assign o_en_wr       = i_req_valid && i_req_we && (byte_adr == PW_REG_OUTEN) && i_req_sel[0];
   assign o_en_wdata    = i_req_dat[PW_OUTEN_MOE];
   assign o_pol_wr      = wr_pol;
   assign o_pol_h_wdata = merged[PW_POL_H_LSB+:PW_PHASES];
@@ -416,6 +418,8 @@ force_act_r
   // Configuration and the counter change only while stopped.
   a_cfg_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_cfg || wr_cnt) |-> !run_r);
+  a_en_wr_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_en_wr == (wr_outen && i_req_sel[0]));
   a_pol_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pol |-> !i_moe);
   a_irq_level :
