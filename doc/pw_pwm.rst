@@ -147,9 +147,10 @@ count, the repetition counter, the demands (off), the dead-time counters,
 the main enable (0), polarity (0: active high), the six output flops (0,
 which is the inactive level at polarity 0), o_edge, o_sync_zero,
 o_sync_peak, o_irq and the Wishbone ACK and ERR. From the clock after the
-first reset edge, all six outputs are inactive, and they stay inactive for
-at least the first two clocks after reset is released (the demands leave
-reset off and the main enable 0). o_wb_dat is a data register (not reset;
+first reset edge, all six outputs are inactive, and they stay inactive in
+the first clock after reset is released (the demands leave reset off and the
+main enable 0); the earliest an output can be active is the second clock
+after release, after an OUTEN write in the first one with a dead time of 0. o_wb_dat is a data register (not reset;
 meaningful only with ACK).
 
 Time base
