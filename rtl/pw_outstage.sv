@@ -108,9 +108,6 @@ module pw_outstage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !moe_r ##1 moe_r |-> $past(
       i_en_wr && i_en_wdata && !i_kill
   ));
-  // Polarity changes only with the outputs disabled.
-  a_pol_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pol_wr |-> !moe_r);
   // A turn-on pulse exactly in the first clock of each turn-on.
   a_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (o_edge == ((act_h & ~$past(

@@ -251,6 +251,10 @@ module pw_pwm
     i_kill |=> (act_h == '0) && (act_l == '0));
   a_pins_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !moe |-> (act_h == '0) && (act_l == '0));
+  // Polarity changes only with the outputs disabled (the register file
+  // refuses a POL write while MOE is 1).
+  a_pol_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pol_wr |-> !moe);
   // In reset the pins are at the reset polarity's inactive level.
   a_pins_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> (o_pwm_h == '0) && (o_pwm_l == '0));
