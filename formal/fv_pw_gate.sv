@@ -137,12 +137,12 @@ module fv_pw_gate
     end
   end
 
-  // The environment: no demand 3 (pw_compare never gives it), polarity
-  // written only with MOE 0 (pw_regs answers such a write with ERR).
+  // The environment: no demand 3 (pw_compare never gives it). Polarity
+  // writes come at any clock, even with MOE 1 (the register file refuses
+  // those; the unit does not need it).
   always_comb begin
     if (first_clk_r) assume (!i_rst_n);
     assume (dem[0] != 2'd3 && dem[1] != 2'd3 && dem[2] != 2'd3);
-    if (i_pol_wr) assume (!moe);
   end
 
   for (genvar p = 0; p < PW_PHASES; p++) begin : g_check
