@@ -157,7 +157,7 @@ module ot_top_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[0] && (i_ch_filt[0] == 8'd2));
   c_trip_ch0_f255 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[0] && (i_ch_filt[0] == 8'd255));
-  if (N_CH > 1) begin : g_trip_ch1_f0
+  if (N_CH > 1) begin : g_filter_ch1
     c_trip_ch1_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[1] && (i_ch_filt[1] == 8'd0));
     c_trip_ch1_f1 :
@@ -167,7 +167,7 @@ module ot_top_cover
     c_trip_ch1_f255 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[1] && (i_ch_filt[1] == 8'd255));
   end
-  if (N_CH > 2) begin : g_trip_ch2_f0
+  if (N_CH > 2) begin : g_filter_ch2
     c_trip_ch2_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[2] && (i_ch_filt[2] == 8'd0));
     c_trip_ch2_f1 :
@@ -177,7 +177,7 @@ module ot_top_cover
     c_trip_ch2_f255 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[2] && (i_ch_filt[2] == 8'd255));
   end
-  if (N_CH > 3) begin : g_trip_ch3_f0
+  if (N_CH > 3) begin : g_filter_ch3
     c_trip_ch3_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[3] && (i_ch_filt[3] == 8'd0));
     c_trip_ch3_f1 :
@@ -187,7 +187,7 @@ module ot_top_cover
     c_trip_ch3_f255 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[3] && (i_ch_filt[3] == 8'd255));
   end
-  if (N_CH > 4) begin : g_trip_ch4_f0
+  if (N_CH > 4) begin : g_filter_ch4
     c_trip_ch4_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[4] && (i_ch_filt[4] == 8'd0));
     c_trip_ch4_f1 :
@@ -197,7 +197,7 @@ module ot_top_cover
     c_trip_ch4_f255 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[4] && (i_ch_filt[4] == 8'd255));
   end
-  if (N_CH > 5) begin : g_trip_ch5_f0
+  if (N_CH > 5) begin : g_filter_ch5
     c_trip_ch5_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[5] && (i_ch_filt[5] == 8'd0));
     c_trip_ch5_f1 :
@@ -207,7 +207,7 @@ module ot_top_cover
     c_trip_ch5_f255 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[5] && (i_ch_filt[5] == 8'd255));
   end
-  if (N_CH > 6) begin : g_trip_ch6_f0
+  if (N_CH > 6) begin : g_filter_ch6
     c_trip_ch6_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[6] && (i_ch_filt[6] == 8'd0));
     c_trip_ch6_f1 :
@@ -217,7 +217,7 @@ module ot_top_cover
     c_trip_ch6_f255 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[6] && (i_ch_filt[6] == 8'd255));
   end
-  if (N_CH > 7) begin : g_trip_ch7_f0
+  if (N_CH > 7) begin : g_filter_ch7
     c_trip_ch7_f0 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_trip && i_qual[7] && (i_ch_filt[7] == 8'd0));
     c_trip_ch7_f1 :
@@ -235,31 +235,31 @@ module ot_top_cover
   // Blanking.
   c_open_w0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[0] && (i_blank_len[0] != 8'd0));
-  if (BLANK_N > 1) begin : g_open_w1
+  if (BLANK_N > 1) begin : g_window1
     c_open_w1 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[1] && (i_blank_len[1] != 8'd0));
   end
-  if (BLANK_N > 2) begin : g_open_w2
+  if (BLANK_N > 2) begin : g_window2
     c_open_w2 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[2] && (i_blank_len[2] != 8'd0));
   end
-  if (BLANK_N > 3) begin : g_open_w3
+  if (BLANK_N > 3) begin : g_window3
     c_open_w3 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[3] && (i_blank_len[3] != 8'd0));
   end
-  if (BLANK_N > 4) begin : g_open_w4
+  if (BLANK_N > 4) begin : g_window4
     c_open_w4 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[4] && (i_blank_len[4] != 8'd0));
   end
-  if (BLANK_N > 5) begin : g_open_w5
+  if (BLANK_N > 5) begin : g_window5
     c_open_w5 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[5] && (i_blank_len[5] != 8'd0));
   end
-  if (BLANK_N > 6) begin : g_open_w6
+  if (BLANK_N > 6) begin : g_window6
     c_open_w6 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[6] && (i_blank_len[6] != 8'd0));
   end
-  if (BLANK_N > 7) begin : g_open_w7
+  if (BLANK_N > 7) begin : g_window7
     c_open_w7 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blank[7] && (i_blank_len[7] != 8'd0));
   end
@@ -309,7 +309,7 @@ module ot_top_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_irq && !irq_r && i_cause[0] && i_irq_en[0]);
   c_irq_fall_ch0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[0] && irq_en_r[0]);
-  if (N_CH > 1) begin : g_cause_ch1
+  if (N_CH > 1) begin : g_status_ch1
     c_cause_ch1 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[1]);
     c_first_ch1 :
@@ -319,7 +319,7 @@ module ot_top_cover
     c_irq_fall_ch1 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[1] && irq_en_r[1]);
   end
-  if (N_CH > 2) begin : g_cause_ch2
+  if (N_CH > 2) begin : g_status_ch2
     c_cause_ch2 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[2]);
     c_first_ch2 :
@@ -329,7 +329,7 @@ module ot_top_cover
     c_irq_fall_ch2 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[2] && irq_en_r[2]);
   end
-  if (N_CH > 3) begin : g_cause_ch3
+  if (N_CH > 3) begin : g_status_ch3
     c_cause_ch3 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[3]);
     c_first_ch3 :
@@ -339,7 +339,7 @@ module ot_top_cover
     c_irq_fall_ch3 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[3] && irq_en_r[3]);
   end
-  if (N_CH > 4) begin : g_cause_ch4
+  if (N_CH > 4) begin : g_status_ch4
     c_cause_ch4 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[4]);
     c_first_ch4 :
@@ -349,7 +349,7 @@ module ot_top_cover
     c_irq_fall_ch4 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[4] && irq_en_r[4]);
   end
-  if (N_CH > 5) begin : g_cause_ch5
+  if (N_CH > 5) begin : g_status_ch5
     c_cause_ch5 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[5]);
     c_first_ch5 :
@@ -359,7 +359,7 @@ module ot_top_cover
     c_irq_fall_ch5 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[5] && irq_en_r[5]);
   end
-  if (N_CH > 6) begin : g_cause_ch6
+  if (N_CH > 6) begin : g_status_ch6
     c_cause_ch6 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[6]);
     c_first_ch6 :
@@ -369,7 +369,7 @@ module ot_top_cover
     c_irq_fall_ch6 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_irq && irq_r && cause_r[6] && irq_en_r[6]);
   end
-  if (N_CH > 7) begin : g_cause_ch7
+  if (N_CH > 7) begin : g_status_ch7
     c_cause_ch7 :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cause[7]);
     c_first_ch7 :

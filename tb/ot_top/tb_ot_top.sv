@@ -328,7 +328,8 @@ module tb_ot_top
   endfunction
 
   function automatic void target_line(input bit ok, input string line);
-    $display("TARGET %s%s", line, ok ? "" : " MISSED");
+    if (ok) $display("TARGET %s", line);
+    else $display("TARGET %s MISSED", line);
     n_checks++;
     if (!ok) begin
       target_misses++;
@@ -1019,7 +1020,9 @@ module tb_ot_top
     rnd_resets = 0;
     void'($value$plusargs("rounds=%d", rnd_rounds));
     for (int r = 0; r < int'(rnd_rounds); r++) begin
-      rate = 1 + ($urandom % 20);
+      // Pin activity from none to busy, so that clears are accepted and
+      // configuration writes land between trips too.
+      rate = ($urandom % 4 == 0) ? 0 : 1 + ($urandom % 8);
       max_len = 1 + ($urandom % 8);
       for (int c = 0; c < int'(N_CH); c++) cmp.active_level[c] = 1'($urandom);
       rnd_stop = 1'b0;
