@@ -1,5 +1,6 @@
-# Coverage: Verilator line and branch coverage of every unit and top-level
-# test, merged with verilator_coverage and counted over the files in rtl/,
+# Coverage: Verilator line, branch, toggle and expression coverage of every
+# unit and top-level test, merged with verilator_coverage and counted over
+# the files in rtl/ (in all, per block and per file),
 # and the test plans' cover points (COV_COVER_SRCS: one file per block, its
 # bins counted and reported on their own). The test builds carry the
 # coverage options (VFLAGS), so this target merges the data of the runs of
@@ -17,6 +18,10 @@ COV_COVER_MODS  := $(basename $(notdir $(COV_COVER_SRCS)))
 COV_COVER_INSTS := $(foreach m,$(COV_COVER_MODS),$(COV_INST_$(m)))
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
+COV_TOGGLE_MIN := 90
+COV_EXPR_MIN   := 90
+# The blocks whose file lists give the per-block figures.
+COV_BLOCKS     = $(BLOCKS)
 COV_RTL_FILES  := $(sort $(wildcard rtl/*.sv))
 COV_DATA       := $(foreach t,$(TESTS),$(BUILD)/test/run/$(t)/coverage.dat)
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -66,6 +71,11 @@ BEGIN {
       first = find_line(file, trim(part[3])); last = first
     } else if (kind == "nocode" && nf == 3 && trim(part[3]) != "") {
       nocode[file] = 1; continue
+    } else if (kind == "signal" && nf == 4 && trim(part[3]) != "" && trim(part[4]) != "") {
+      # Toggle points of one signal of FILE (all its bits), by name.
+      nsig++; sig_file[nsig] = file; sig_name[nsig] = trim(part[3]); sig_hit[nsig] = 0
+      printf "coverage: excluded toggles of %s in %s (signal)\n", sig_name[nsig], file
+      continue
     } else fail("exclusion line without a kind, its text or a reason: " entry)
     nexcl++; ex_file[nexcl] = file; ex_first[nexcl] = first; ex_last[nexcl] = last
     printf "coverage: excluded %s lines %d-%d (%s)\n", file, first, last, kind
@@ -74,7 +84,8 @@ BEGIN {
 }
 NR == 1 { if ($$0 != "# SystemC::Coverage-3") fail("merged data has no coverage header"); next }
 {
-  if ($$0 !~ /^C '[^']+' [0-9]+$$/) fail("cannot parse line " NR ": " $$0)
+  # The point's text may hold quotes itself (an expression term's 1'b0).
+  if ($$0 !~ /^C '.+' [0-9]+$$/) fail("cannot parse line " NR ": " $$0)
   key = $$0; sub(/^C '/, "", key); sub(/' [0-9]+$$/, "", key)
   count = $$NF
   delete fld
@@ -101,10 +112,16 @@ NR == 1 { if ($$0 != "# SystemC::Coverage-3") fail("merged data has no coverage 
     cover[cov_mod[ci] ":" name] += count
     next
   }
-  if (!(fld["f"] in is_rtl) || (fld["t"] != "line" && fld["t"] != "branch")) next
+  if (!(fld["f"] in is_rtl) || (fld["t"] != "line" && fld["t"] != "branch" && fld["t"] != "toggle" && fld["t"] != "expr")) next
   seen[fld["f"]] = 1
   for (e = 1; e <= nexcl; e++)
     if (fld["f"] == ex_file[e] && fld["l"] + 0 >= ex_first[e] && fld["l"] + 0 <= ex_last[e]) { nex++; next }
+  if (fld["t"] == "toggle") {
+    # A toggle point is SIGNAL[BIT]:0->1 or SIGNAL:1->0 and so on.
+    tsig = fld["o"]; sub(/[\[:].*$$/, "", tsig)
+    for (e = 1; e <= nsig; e++)
+      if (fld["f"] == sig_file[e] && tsig == sig_name[e]) { sig_hit[e]++; nex++; next }
+  }
   out = ""
   for (i = 2; i <= n; i++) {
     p = index(kv[i], "\002"); name = substr(kv[i], 1, p - 1)
@@ -120,6 +137,8 @@ END {
     if (!(rtl_list[i] in seen) && !(rtl_list[i] in nocode)) fail(rtl_list[i] " has no coverage data: no test builds it")
   for (i = 1; i <= ncov; i++)
     if (cov_bins[i] == 0) fail(cov_list[i] " gives no cover bins: no test builds it, or its bind is not elaborated")
+  for (e = 1; e <= nsig; e++)
+    if (sig_hit[e] == 0) fail(sprintf("signal exclusion %s of %s matches no toggle point", sig_name[e], sig_file[e]))
   for (c in cover) print c "\t" cover[c] > cover_out
   printf "coverage: %d RTL point(s) excluded\n", nex
 }
@@ -168,11 +187,32 @@ coverage: tools-coverage
 	@$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotate $(COV_DIR)/rtl.dat > $(COV_DIR)/annotate.log 2>&1 \
 	  || { cat $(COV_DIR)/annotate.log; exit 1; }
 	@tr '\001\002' '|=' < $(COV_DIR)/rtl.dat | \
-	  awk -F"'" '/^C / && $$3 + 0 == 0 { print $$2 }' | \
+	  sed -nE "s/^C '(.*)' ([0-9]+)$$/\1\t\2/p" | awk -F'\t' '$$2 + 0 == 0 { print $$1 }' | \
 	  sed -E 's/^\|f=([^|]*)\|l=([0-9]+)\|n=[0-9]+\|t=([a-z]+)\|o=([^|]*).*/\1:\2 \3 \4/' \
 	  | sort -t: -k1,1 -k2,2n > $(COV_DIR)/uncovered.txt
 	@echo "coverage: RTL points never hit ($$(wc -l < $(COV_DIR)/uncovered.txt)), in $(COV_DIR)/uncovered.txt:"
 	@sed 's/^/  /' $(COV_DIR)/uncovered.txt
+	@tr '\001\002' '|=' < $(COV_DIR)/rtl.dat | \
+	  sed -nE "s/^C '(.*)' ([0-9]+)$$/\1|hits=\2/p" | \
+	  sed -E 's/^\|f=([^|]*)\|l=[0-9]+\|n=[0-9]+\|t=([a-z]+)\|.*\|hits=([0-9]+)$$/\1 \2 \3/' \
+	  > $(COV_DIR)/points_by_file.txt
+	@awk '$$2 !~ /^(line|branch|toggle|expr)$$/ || $$3 !~ /^[0-9]+$$/ { \
+	    print "coverage: cannot read point " NR " of the per-file table: " $$0 > "/dev/stderr"; exit 1 }' \
+	  $(COV_DIR)/points_by_file.txt
+	@echo "coverage: per block and file, points hit of points (line, branch, toggle, expr):"
+	@for b in $(COV_BLOCKS); do \
+	  awk -v blk=$$b -v flist=rtl/$$b.f ' \
+	    BEGIN { nf = 0; while ((getline f < flist) > 0) { inblk[f] = 1; order[++nf] = f }; close(flist) } \
+	    ($$1 in inblk) { tot[$$1, $$2]++; all[$$2]++; if ($$3 > 0) { hit[$$1, $$2]++; allhit[$$2]++ } files[$$1] = 1 } \
+	    function fig(h, t) { return t == 0 ? "-" : sprintf("%d/%d %.1f%%", h, t, 100 * h / t) } \
+	    END { \
+	      printf "  %-14s %-26s %-18s %-18s %-20s %s\n", blk, "(block)", fig(allhit["line"], all["line"]), \
+	        fig(allhit["branch"], all["branch"]), fig(allhit["toggle"], all["toggle"]), fig(allhit["expr"], all["expr"]); \
+	      for (i = 1; i <= nf; i++) { f = order[i]; if (!(f in files)) continue; \
+	        printf "  %-14s %-26s %-18s %-18s %-20s %s\n", "", f, fig(hit[f, "line"], tot[f, "line"]), \
+	          fig(hit[f, "branch"], tot[f, "branch"]), fig(hit[f, "toggle"], tot[f, "toggle"]), fig(hit[f, "expr"], tot[f, "expr"]) } }' \
+	    $(COV_DIR)/points_by_file.txt; \
+	done
 	@[ -s $(COV_DIR)/cover_bins.txt ] || { echo "coverage: no cover points in the data" >&2; exit 1; }
 	@sort $(COV_DIR)/cover_bins.txt -o $(COV_DIR)/cover_bins.txt
 	@for m in $(COV_COVER_MODS); do \
@@ -183,15 +223,19 @@ coverage: tools-coverage
 	done
 	@echo "coverage: cover bins no test hits:"; \
 	awk -F'\t' '$$2 == 0 { print "  " $$1 }' $(COV_DIR)/cover_bins.txt
-	@awk -v lmin=$(COV_LINE_MIN) -v bmin=$(COV_BRANCH_MIN) ' \
+	@awk -v lmin=$(COV_LINE_MIN) -v bmin=$(COV_BRANCH_MIN) -v tmin=$(COV_TOGGLE_MIN) -v emin=$(COV_EXPR_MIN) ' \
 	  $$1 == "line" && $$2 == ":" { line = $$3; lfig = $$0 } \
 	  $$1 == "branch" && $$2 == ":" { branch = $$3; bfig = $$0 } \
+	  $$1 == "toggle" && $$2 == ":" { toggle = $$3; tfig = $$0 } \
+	  $$1 == "expr" && $$2 == ":" { expr = $$3; efig = $$0 } \
 	  END { \
-	    if (line !~ /^[0-9.]+%$$/ || branch !~ /^[0-9.]+%$$/) { \
+	    if (line !~ /^[0-9.]+%$$/ || branch !~ /^[0-9.]+%$$/ || toggle !~ /^[0-9.]+%$$/ || expr !~ /^[0-9.]+%$$/) { \
 	      print "coverage: cannot read the summary" > "/dev/stderr"; exit 1 } \
-	    sub(/^ +/, "", lfig); sub(/^ +/, "", bfig); \
+	    sub(/^ +/, "", lfig); sub(/^ +/, "", bfig); sub(/^ +/, "", tfig); sub(/^ +/, "", efig); \
 	    print "coverage: rtl/ " lfig " (line points), minimum " lmin "%"; \
 	    print "coverage: rtl/ " bfig ", minimum " bmin "%"; \
-	    if (line + 0 < lmin || branch + 0 < bmin) { \
+	    print "coverage: rtl/ " tfig " (signal bits, each way), minimum " tmin "%"; \
+	    print "coverage: rtl/ " efig " (expression terms), minimum " emin "%"; \
+	    if (line + 0 < lmin || branch + 0 < bmin || toggle + 0 < tmin || expr + 0 < emin) { \
 	      print "coverage: FAILED, below the minimum" > "/dev/stderr"; exit 1 } \
 	    print "coverage: passed" }' $(COV_DIR)/summary.txt
