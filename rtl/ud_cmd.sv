@@ -465,7 +465,8 @@ module ud_cmd
   a_crc_ok_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_ok_r |-> !rx_state);
   a_wbuf_wdata :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_wr_en |-> (state_r == CMD_WDATA));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_wr_en |-> (state_r == CMD_WDATA) && (32'(buf_wr_addr) < WR_WORDS));
   // Exactly one response per frame.
   a_frame_not_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> !rsp_owed_r);

@@ -30,9 +30,4 @@ module ud_flop_ram #(
     if (32'(i_rd_addr) < DEPTH) o_rd_data = mem_r[i_rd_addr];
   end
 
-`ifndef SYNTHESIS
-  a_wr_addr_range :
-  assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH));
-`endif
-
 endmodule
