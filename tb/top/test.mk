@@ -28,7 +28,7 @@ $(1)_PARAMS := $(TOP_B_$(2))
 $(1)_BUILD  := top_$(2)
 $(1)_ARGS   := +test=$(3) $(TOP_ARGS) $(5)
 $(1)_SEED   := $(4)
-$(1)_TRACE  := $(if $(filter d64_w16,$(2)),1)
+$(1)_TRACE  := $(if $(filter d64_w8 d64_w16 d64_w32,$(2)),1)
 endef
 
 # Directed cases on the default build.
@@ -56,9 +56,15 @@ $(eval $(call top_test,top_ts_wrap,d16_w8,ts_wrap,112))
 $(eval $(call top_test,top_directed_d16_w8,d16_w8,directed,113))
 $(eval $(call top_test,top_directed_d128_w32,d128_w32,directed,114))
 
-# sigrok second opinion on the traced default build.
+# sigrok second opinion on the traced DEPTH 64 builds, at DATA_W 16 (the
+# default set), 8 and 32; the script decodes eight data lines a run, one run
+# per byte lane.
 $(eval $(call top_test,top_sigrok,d64_w16,sigrok,115))
 top_sigrok_POST := bash $(CURDIR)/tb/top/sigrok_cmp.sh bus.vcd rec_writes.txt 16
+$(eval $(call top_test,top_sigrok_w8,d64_w8,sigrok,131))
+top_sigrok_w8_POST := bash $(CURDIR)/tb/top/sigrok_cmp.sh bus.vcd rec_writes.txt 8
+$(eval $(call top_test,top_sigrok_w32,d64_w32,sigrok,132))
+top_sigrok_w32_POST := bash $(CURDIR)/tb/top/sigrok_cmp.sh bus.vcd rec_writes.txt 32
 
 # Random rounds on fixed seeds.
 $(eval $(call top_test,top_random_d64_w16,d64_w16,random,201,+rounds=200))
