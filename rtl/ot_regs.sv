@@ -48,63 +48,66 @@ module ot_regs
   localparam int unsigned CAUSE_W = N_CH + 2;
   localparam int unsigned EXT_BIT = N_CH;
   localparam int unsigned FORCE_BIT = N_CH + 1;
+  // An array entry's offset: slot, index, byte.
+  localparam int unsigned SLOT_LSB = OT_ARRAY_IDX_W + 2;
 
-  logic                                   req_valid;
-  logic                                   req_we;
-  logic [              11:2]              req_adr;
-  logic [               3:0]              req_sel;
-  logic [              31:0]              req_dat;
-  logic                                   req_err;
-  logic [              31:0]              req_rdata;
-  logic                                   wr_valid;
-  logic                                   rd_valid;
+  logic                                    req_valid;
+  logic                                    req_we;
+  logic [               11:2]              req_adr;
+  logic [                3:0]              req_sel;
+  logic [               31:0]              req_dat;
+  logic                                    req_err;
+  logic [               31:0]              req_rdata;
+  logic                                    wr_valid;
+  logic                                    rd_valid;
 
-  logic [      OT_ADR_W-1:0]              offset;
-  logic [OT_ARRAY_IDX_W-1:0]              index;
-  logic                                   hit_id;
-  logic                                   hit_ctrl;
-  logic                                   hit_irq_en;
-  logic                                   hit_cmd;
-  logic                                   hit_status;
-  logic                                   hit_cause;
-  logic                                   hit_live;
-  logic                                   hit_first;
-  logic                                   hit_trip_cnt;
-  logic                                   hit_ch;
-  logic                                   hit_blank;
-  logic                                   read_only;
-  logic                                   locked_when_tripped;
+  logic [       OT_ADR_W-1:0]              offset;
+  logic [ OT_ARRAY_IDX_W-1:0]              index;
+  logic [OT_ADR_W-1:SLOT_LSB]              slot;
+  logic                                    hit_id;
+  logic                                    hit_ctrl;
+  logic                                    hit_irq_en;
+  logic                                    hit_cmd;
+  logic                                    hit_status;
+  logic                                    hit_cause;
+  logic                                    hit_live;
+  logic                                    hit_first;
+  logic                                    hit_trip_cnt;
+  logic                                    hit_ch;
+  logic                                    hit_blank;
+  logic                                    read_only;
+  logic                                    locked_when_tripped;
 
-  logic                                   ext_en_r;
-  logic                                   ext_en_nxt;
-  logic                                   ext_mode_r;
-  logic                                   ext_mode_nxt;
-  logic [       CAUSE_W-1:0]              irq_en_r;
-  logic [       CAUSE_W-1:0]              irq_en_nxt;
-  logic [          N_CH-1:0]              ch_en_r;
-  logic [          N_CH-1:0]              ch_en_nxt;
-  logic [          N_CH-1:0]              ch_pol_r;
-  logic [          N_CH-1:0]              ch_pol_nxt;
-  logic [          N_CH-1:0]              ch_mode_r;
-  logic [          N_CH-1:0]              ch_mode_nxt;
-  logic [          N_CH-1:0][ OT_F_W-1:0] ch_filt_r;
-  logic [          N_CH-1:0][ OT_F_W-1:0] ch_filt_nxt;
-  logic [          N_CH-1:0][BLANK_N-1:0] ch_mask_r;
-  logic [          N_CH-1:0][BLANK_N-1:0] ch_mask_nxt;
-  logic [       BLANK_N-1:0][ OT_F_W-1:0] blank_len_r;
-  logic [       BLANK_N-1:0][ OT_F_W-1:0] blank_len_nxt;
+  logic                                    ext_en_r;
+  logic                                    ext_en_nxt;
+  logic                                    ext_mode_r;
+  logic                                    ext_mode_nxt;
+  logic [        CAUSE_W-1:0]              irq_en_r;
+  logic [        CAUSE_W-1:0]              irq_en_nxt;
+  logic [           N_CH-1:0]              ch_en_r;
+  logic [           N_CH-1:0]              ch_en_nxt;
+  logic [           N_CH-1:0]              ch_pol_r;
+  logic [           N_CH-1:0]              ch_pol_nxt;
+  logic [           N_CH-1:0]              ch_mode_r;
+  logic [           N_CH-1:0]              ch_mode_nxt;
+  logic [           N_CH-1:0][ OT_F_W-1:0] ch_filt_r;
+  logic [           N_CH-1:0][ OT_F_W-1:0] ch_filt_nxt;
+  logic [           N_CH-1:0][BLANK_N-1:0] ch_mask_r;
+  logic [           N_CH-1:0][BLANK_N-1:0] ch_mask_nxt;
+  logic [        BLANK_N-1:0][ OT_F_W-1:0] blank_len_r;
+  logic [        BLANK_N-1:0][ OT_F_W-1:0] blank_len_nxt;
 
   // Register images in the bit positions of the register map.
-  logic [              31:0]              ctrl_img;
-  logic [              31:0]              irq_en_img;
-  logic [              31:0]              status_img;
-  logic [              31:0]              cause_img;
-  logic [              31:0]              live_img;
-  logic [              31:0]              ch_img;
-  logic [              31:0]              blank_img;
+  logic [               31:0]              ctrl_img;
+  logic [               31:0]              irq_en_img;
+  logic [               31:0]              status_img;
+  logic [               31:0]              cause_img;
+  logic [               31:0]              live_img;
+  logic [               31:0]              ch_img;
+  logic [               31:0]              blank_img;
 
   // No register has a field in byte lane 3.
-  logic                                   unused_lane3;
+  logic                                    unused_lane3;
   assign unused_lane3 = req_sel[3];
 
   cm_wb_regif u_regif (
@@ -145,10 +148,9 @@ module ot_regs
     hit_trip_cnt = (offset == OT_ADR_TRIP_CNT);
     // Each array sits in a 32-byte slot; entries past the parameter are
     // unmapped.
-    hit_ch = (offset[OT_ADR_W-1:OT_ARRAY_IDX_W+2] == OT_ADR_CH_CFG[OT_ADR_W-1:OT_ARRAY_IDX_W+2])
-        && (32'(index) < N_CH);
-    hit_blank = (offset[OT_ADR_W-1:OT_ARRAY_IDX_W+2] == OT_ADR_BLANK_LEN[OT_ADR_W-1:OT_ARRAY_IDX_W+2])
-        && (32'(index) < BLANK_N);
+    slot = offset[OT_ADR_W-1:SLOT_LSB];
+    hit_ch = (slot == OT_ADR_CH_CFG[OT_ADR_W-1:SLOT_LSB]) && (32'(index) < N_CH);
+    hit_blank = (slot == OT_ADR_BLANK_LEN[OT_ADR_W-1:SLOT_LSB]) && (32'(index) < BLANK_N);
     read_only = hit_id || hit_status || hit_cause || hit_live || hit_first || hit_trip_cnt;
     locked_when_tripped = hit_ctrl || hit_ch || hit_blank;
     req_err = !(read_only || locked_when_tripped || hit_irq_en || hit_cmd)

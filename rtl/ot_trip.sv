@@ -185,7 +185,8 @@ module ot_trip
     !(i_wb_cyc && i_wb_stb) |-> !(o_wb_ack || o_wb_err));
   a_resp_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wb_cyc && i_wb_stb && !o_wb_ack && !o_wb_err |=> (o_wb_ack || o_wb_err || !(i_wb_cyc && i_wb_stb)));
+    i_wb_cyc && i_wb_stb && !o_wb_ack && !o_wb_err
+        |=> (o_wb_ack || o_wb_err || !(i_wb_cyc && i_wb_stb)));
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (o_irq == |(cause & $past(
       irq_en
