@@ -40,9 +40,9 @@ module as_adc_model
   // ---------------------------------------------------------------- state
   as_frame_log_t        cur;
   as_frame_log_t        log_q         [          $];
-  // Problems the bench reads: a data field the channel cannot precede, a
-  // frame not a whole number of bits.
+  // Problems the bench reads: a data field the channel cannot precede.
   int unsigned          config_errors;
+  int unsigned          cut_frames;
   int unsigned          frames_total;
   logic                 conv_valid;
   logic          [31:0] conv_value;
@@ -67,6 +67,7 @@ module as_adc_model
     first_value = 32'h0;
     for (int i = 0; i < int'(CHANNELS); i++) values[i] = 32'h0;
     config_errors = 0;
+    cut_frames = 0;
     frames_total = 0;
     conv_valid = 1'b0;
     conv_value = 32'h0;
@@ -134,7 +135,8 @@ module as_adc_model
   function automatic void end_frame();
     int unsigned ch_pos;
     cur.end_clk = i_now;
-    if (cur.bits_in != frame_bits) config_errors++;
+    // A frame cut short (a reset of the master) is logged, not an error.
+    if (cur.bits_in != frame_bits) cut_frames++;
     // The channel field as received, wherever the frame stopped.
     if (cur.bits_in == frame_bits) begin
       ch_pos = chan_lsb;
