@@ -104,7 +104,8 @@ include $(sort $(shell find tb -name test.mk))
 # cover-point coverage, for make coverage.
 SIM_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-initial unique --x-assign unique -O2 -CFLAGS -O1 --build-jobs 2
-VFLAGS     := $(SIM_VFLAGS) --coverage-line --coverage-user --coverage-toggle --coverage-expr
+VFLAGS     := $(SIM_VFLAGS) --coverage-line --coverage-user --coverage-toggle --coverage-expr \
+              tb/coverage_scope.vlt
 
 # One build rule per build folder, however many tests share it.
 DEFINED_BUILDS :=
