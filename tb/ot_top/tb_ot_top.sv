@@ -208,7 +208,7 @@ module tb_ot_top
     if (what != "") fail($sformatf("clock %0d:%s", clock, what));
   endfunction
 
-  // ---------------------------------------------------------------- helpers
+  // ---------------------------------------------------------------- bus and clock tasks
   // Wait n clocks; return two time units into the clock.
   task automatic tick(input int unsigned n);
     repeat (n) @(posedge clk);
@@ -308,7 +308,7 @@ module tb_ot_top
 
   // ---------------------------------------------------------------- cases
   // ---------------------------------------------------------------- targets
-  // The work order's targets on every channel at F = 0, 1, 2 and 255, each
+  // The specification's targets on every channel at F = 0, 1, 2 and 255, each
   // measured from the pins and o_trip alone (the model checks every clock
   // besides). Pin clock n is the clock the driver holds the pin in.
   localparam int unsigned LAT_TRIALS = 4;
