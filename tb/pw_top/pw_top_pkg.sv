@@ -557,12 +557,6 @@ package pw_top_pkg;
               (upd_sel == 2 && (zero_step || peak_step))) && (rep_cnt == 0);
     endfunction
 
-    // The period of the counter in clocks with the active values, as the
-    // specification defines it.
-    function longint unsigned period_clocks();
-      if (mode_ud) return 2 * longint'(period) * (psc + 1);
-      return (longint'(period) + 1) * (psc + 1);
-    endfunction
   endclass
 
 endpackage
