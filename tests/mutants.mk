@@ -1,11 +1,14 @@
 # Mutants: the one-line RTL faults of each block's table (tests/cases/
 # mutants.tsv for ribbon-trace, tests/cases/hb_mutants.tsv for hb_bridge),
 # each applied to a copy of the tree under $(BUILD)/mutants and run against
-# the test that must catch it (tests/mutant_run.sh). It fails on a table
-# that is not 30 faults, 15 in control and 15 in datapath; on a survivor
-# that is not waived; on more than two waivers in a table; and on any mutant
-# whose build or run cannot decide (a build error, a time-out, a stale table
-# line or a crash).
+# the test that must catch it (tests/mutant_run.sh), first with the RTL's
+# own assertions left out (the bench alone), then with them. It fails on a
+# table that is not 30 faults, 15 in control and 15 in datapath; on a
+# survivor that is not waived; on more than two waivers in a table; on a
+# row whose kill column (bench: the bench alone catches it; assertion: only
+# an RTL assertion does; none: a waived survivor) is not what the runs
+# gave; and on any mutant whose build or run cannot decide (a build error, a
+# time-out, a stale table line or a crash).
 # A block's test.mk adds its own table to MUT_TABLES.
 MUT_TABLES  += tests/cases/mutants.tsv tests/cases/hb_mutants.tsv
 MUT_DIR     := $(BUILD)/mutants
@@ -27,10 +30,12 @@ mutants: tools-test
 	@rm -rf $(MUT_DIR) && mkdir -p $(MUT_DIR)
 	@$(mut_rows) | awk -F'\t' -v want=$(MUT_COUNT) -v wmax=$(MUT_WAIVE_MAX) -v tests=" $(TESTS) " \
 	    -v tables="$(MUT_TABLES)" ' \
-	  NF < 8 || NF > 9 { print "mutants: " $$1 ": row " $$2 " has " NF - 1 " columns" > "/dev/stderr"; bad = 1; next } \
+	  NF < 9 || NF > 10 { print "mutants: " $$1 ": row " $$2 " has " NF - 1 " columns" > "/dev/stderr"; bad = 1; next } \
 	  { n[$$1]++; cls[$$1, $$3]++; if (index(tests, " " $$8 " ") == 0) { \
 	      print "mutants: " $$2 ": test " $$8 " is not registered" > "/dev/stderr"; bad = 1 } \
-	    if (NF == 9 && $$9 != "") waived[$$1]++ } \
+	    w = (NF == 10 && $$10 != ""); if (w) waived[$$1]++; \
+	    if ($$9 != "bench" && $$9 != "assertion" && !($$9 == "none" && w)) { \
+	      print "mutants: " $$2 ": kill column \"" $$9 "\" is not bench, assertion or (waived) none" > "/dev/stderr"; bad = 1 } } \
 	  END { \
 	    nt = split(tables, table, " "); \
 	    for (k = 1; k <= nt; k++) { t = table[k]; \
@@ -53,23 +58,28 @@ mutants: tools-test
 	@echo "mutants: running $$(wc -l < $(MUT_DIR)/ids.txt) mutants, $(MUT_JOBS) at a time"
 	@xargs -P $(MUT_JOBS) -L 1 bash tests/mutant_run.sh $(MUT_DIR) $(MUT_TIMEOUT) "$(MUT_VFLAGS)" \
 	  < $(MUT_DIR)/ids.txt | tee $(MUT_DIR)/results.txt
-	@$(mut_rows) | awk -F'\t' '$$9 != "" { print $$2 }' > $(MUT_DIR)/waived.txt
+	@$(mut_rows) | awk -F'\t' '$$10 != "" { print $$2 }' > $(MUT_DIR)/waived.txt
+	@$(mut_rows) | awk -F'\t' '{ print $$2 " " $$9 }' > $(MUT_DIR)/kill_column.txt
 	@sort -o $(MUT_DIR)/results.txt $(MUT_DIR)/results.txt; \
 	fail=0; \
 	for t in $(MUT_TABLES); do \
 	  ids=$$(awk -v t=$$t '$$1 == t { print $$2 }' $(MUT_DIR)/ids.txt); \
-	  total=0; got=0; killed=0; errors=0; survivors=""; \
+	  total=0; got=0; killed=0; bench=0; errors=0; survivors=""; stale=""; \
 	  for i in $$ids; do \
 	    total=$$((total + 1)); r=$$(grep "^mutant $$i: " $(MUT_DIR)/results.txt || true); \
+	    col=$$(awk -v i=$$i '$$1 == i { print $$2 }' $(MUT_DIR)/kill_column.txt); ran=""; \
 	    case "$$r" in \
 	      "") ;; \
-	      *": KILLED"*) got=$$((got + 1)); killed=$$((killed + 1));; \
-	      *": SURVIVED"*) got=$$((got + 1)); survivors="$$survivors $$i";; \
+	      *": KILLED"*"(bench alone"*) got=$$((got + 1)); killed=$$((killed + 1)); bench=$$((bench + 1)); ran=bench;; \
+	      *": KILLED"*) got=$$((got + 1)); killed=$$((killed + 1)); ran=assertion;; \
+	      *": SURVIVED"*) got=$$((got + 1)); survivors="$$survivors $$i"; ran=none;; \
 	      *) got=$$((got + 1)); errors=$$((errors + 1));; \
 	    esac; \
+	    [ -z "$$ran" ] || [ "$$ran" = "$$col" ] || stale="$$stale $$i($$col, ran $$ran)"; \
 	  done; \
 	  unwaived=""; for s in $$survivors; do grep -qx "$$s" $(MUT_DIR)/waived.txt || unwaived="$$unwaived $$s"; done; \
-	  echo "mutants: $$t: $$killed killed, $$(echo $$survivors | wc -w) survived ($$(echo $$unwaived | wc -w) not waived), $$errors error(s), of $$total"; \
+	  echo "mutants: $$t: $$killed killed ($$bench by the bench alone, $$((killed - bench)) only by an RTL assertion), $$(echo $$survivors | wc -w) survived ($$(echo $$unwaived | wc -w) not waived), $$errors error(s), of $$total"; \
+	  [ -z "$$stale" ] || { echo "mutants: $$t: kill column not what the runs gave:$$stale" >&2; fail=1; }; \
 	  [ "$$got" -eq "$$total" ] || { echo "mutants: $$t: $$((total - got)) mutant(s) gave no result" >&2; fail=1; }; \
 	  [ "$$errors" -eq 0 ] || { echo "mutants: $$t: errors are no kills" >&2; fail=1; }; \
 	  [ -z "$$unwaived" ] || { echo "mutants: $$t: survivors:$$unwaived" >&2; fail=1; }; \
