@@ -196,35 +196,58 @@ module tb_ud_sys
 
   // ---------------------------------------------------------------- the PC
   // One command and its response of rsp_len bytes; the response's CRC is
-  // checked here.
+  // checked here. One process runs them all, so that the body exists once
+  // (Verilator inlines a task at each of its calls).
+  byte_q_t srv_frame;
+  byte_q_t srv_rsp;
+  int unsigned srv_len;
+  mailbox #(bit) srv_go_mb = new();
+  mailbox #(bit) srv_done_mb = new();
+
+  initial begin
+    forever begin
+      bit go;
+      send_byte_t q[$];
+      longint unsigned guard;
+      byte_q_t body;
+      srv_go_mb.get(go);
+      q.delete();
+      foreach (srv_frame[i]) q.push_back('{srv_frame[i], SEND_NORMAL, 0, 0, 0, 0});
+      line.recv_q.delete();
+      line.send_all(q);
+      line.send_done();
+      guard = 0;
+      while (line.recv_q.size() < srv_len && guard < longint'(srv_len + 4) * 20 * CLK_DIV + 4096) begin
+        @(posedge clk);
+        guard++;
+      end
+      // Nothing more may follow.
+      repeat (30 * CLK_DIV) @(posedge clk);
+      srv_rsp.delete();
+      chk(line.recv_q.size() == srv_len, $sformatf(
+          "command %h: %0d response bytes, expected %0d", srv_frame[0], line.recv_q.size(), srv_len
+          ));
+      foreach (line.recv_q[i]) begin
+        srv_rsp.push_back(line.recv_q[i].data);
+        chk(line.recv_q[i].stop_ok, "response byte with a low stop bit");
+      end
+      line.recv_q.delete();
+      if (srv_rsp.size() >= 2) begin
+        body = srv_rsp[0:srv_rsp.size()-2];
+        chk(crc8(body) == srv_rsp[srv_rsp.size()-1], $sformatf(
+            "response CRC %h, expected %h", srv_rsp[srv_rsp.size()-1], crc8(body)));
+      end
+      srv_done_mb.put(1'b1);
+    end
+  end
+
   task automatic pc_xfer(input byte_q_t f, input int unsigned rsp_len, output byte_q_t rsp);
-    /* verilator no_inline_task */
-    send_byte_t q[$];
-    longint unsigned guard = 0;
-    byte_q_t body;
-    foreach (f[i]) q.push_back('{f[i], SEND_NORMAL, 0, 0, 0, 0});
-    line.recv_q.delete();
-    line.send_all(q);
-    line.send_done();
-    while (line.recv_q.size() < rsp_len && guard < longint'(rsp_len + 4) * 20 * CLK_DIV + 4096) begin
-      @(posedge clk);
-      guard++;
-    end
-    // Nothing more may follow.
-    repeat (30 * CLK_DIV) @(posedge clk);
-    rsp.delete();
-    chk(line.recv_q.size() == rsp_len, $sformatf(
-        "command %h: %0d response bytes, expected %0d", f[0], line.recv_q.size(), rsp_len));
-    foreach (line.recv_q[i]) begin
-      rsp.push_back(line.recv_q[i].data);
-      chk(line.recv_q[i].stop_ok, "response byte with a low stop bit");
-    end
-    line.recv_q.delete();
-    if (rsp.size() >= 2) begin
-      body = rsp[0:rsp.size()-2];
-      chk(crc8(body) == rsp[rsp.size()-1], $sformatf(
-          "response CRC %h, expected %h", rsp[rsp.size()-1], crc8(body)));
-    end
+    bit done;
+    srv_frame = f;
+    srv_len   = rsp_len;
+    srv_go_mb.put(1'b1);
+    srv_done_mb.get(done);
+    rsp = srv_rsp;
   endtask
 
   task automatic pc_read(input logic [31:0] addr, input int unsigned n,
@@ -337,13 +360,19 @@ module tb_ud_sys
         if (writes == TRIG_NTH) trig_at = i;
       end
       cyc_q.push_back(r);
+      // While capturing, between host cycles: the window and TRIG_CTRL
+      // answer ERR. (Each command takes far less than the 2^16 - 1 clocks
+      // that would make ribbon_trace write a TS_WRAP marker.)
+      if (i == int'(N_CYCLES) / 2) begin
+        pc_read(RT_WINDOW, 1, w, st, idx);
+        chk(st == ST_WB_ERR && idx == 0, $sformatf("window read while capturing: status %h", st));
+      end
+      if (i == 3 * int'(N_CYCLES) / 4) begin
+        pc_write(RT_TRIG_CTRL, '{32'h0}, st);
+        chk(st == ST_WB_ERR, $sformatf("TRIG_CTRL write while capturing: status %h", st));
+      end
     end
     host.idle(20);
-    // Still capturing: the window and TRIG_CTRL answer ERR.
-    pc_read(RT_WINDOW, 1, w, st, idx);
-    chk(st == ST_WB_ERR && idx == 0, $sformatf("window read while capturing: status %h", st));
-    pc_write(RT_TRIG_CTRL, '{32'h0}, st);
-    chk(st == ST_WB_ERR, $sformatf("TRIG_CTRL write while capturing: status %h", st));
     rt_write_ok(RT_CTRL, 32'h2, "STOP");
     pc_read(RT_STATUS, 1, w, st, idx);
     chk(writes >= TRIG_NTH, "too few host writes for the trigger");
