@@ -432,9 +432,21 @@ module as_regs
   ));
   // Sticky status bits fall only by their clear; OVR_COUNT never wraps.
   a_done_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(done_r) |-> $past(clr_done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
+      done_r
+  ) |-> $past(
+      clr_done
+  ));
   a_ovr_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(ovr_r) |-> $past(clr_ovr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
+      ovr_r
+  ) |-> $past(
+      clr_ovr
+  ));
   a_ovr_cnt_sat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ovr_cnt_r == OVR_CNT_MAX) && !clr_ovr |=> (ovr_cnt_r == OVR_CNT_MAX));
