@@ -60,8 +60,9 @@ module pw_deadtime
 
 `ifndef SYNTHESIS
   // Observers of the run: its age (clocks since its first clock, saturating
-  // above any delay) and the delay taken at its first clock.
-  localparam int unsigned AGE_W = DT_W + 1;
+  // at the largest delay, which keeps every comparison with a delay exact)
+  // and the delay taken at its first clock.
+  localparam int unsigned AGE_W = DT_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   logic [AGE_W-1:0] age_r;
