@@ -1,5 +1,5 @@
 # OpenROAD flow settings on sky130hd (make pnr): PNR_BLOCK ribbon_trace (the
-# default) or hb_bridge.
+# default), hb_bridge, pw_pwm, ot_trip, ud_port or as_adc_seq.
 RT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 PNR_BLOCK ?= ribbon_trace

@@ -21,7 +21,7 @@ define rtl_state
 endef
 
 # ---------------------------------------------------------------- pnr
-# make pnr PNR_SET=default|max [PNR_BLOCK=ribbon_trace|hb_bridge]: the stock OpenROAD flow, then flow/pnr_report.tcl
+# make pnr PNR_SET=default|max [PNR_BLOCK=<block>]: the stock OpenROAD flow, then flow/pnr_report.tcl
 # reads the results and fails on an unrouted net, a router DRC or antenna
 # violation, negative setup or hold slack at either corner, or constraints
 # other than a 20 ns clock with a delay on every port. make pnr-report reads
@@ -61,7 +61,7 @@ pnr-report:
 	  tail -n 20 $(PNR_OUT)/report_run.log; echo "pnr: FAILED ($(PNR_SET) set)" >&2; exit 1; fi
 
 # ---------------------------------------------------------------- gls
-# make gls [GLS_BLOCK=ribbon_trace|hb_bridge]: the flow's synthesis step
+# make gls [GLS_BLOCK=<block>]: the flow's synthesis step
 # alone, at the default parameter set, in GLS_DIR (or the netlist GLS_NETLIST
 # names), then with the kit's cell models (a) the block's top-level bench,
 # built with its gate-level define in Verilator, runs GLS_TEST on the netlist,
@@ -98,6 +98,11 @@ gls_hb_bridge_DEF      = HB_GATE_LEVEL
 gls_hb_bridge_SRCS     = $(filter-out tb/hb_top/hb_top_cover.sv,$(HB_TOP_SRCS))
 gls_hb_bridge_RESET    = tb_gls_hb_reset
 gls_hb_bridge_OUT      = gls_hb_bridge
+gls_ot_trip_TEST       = ot_top_random_def_s1
+gls_ot_trip_DEF        = OT_GATE_LEVEL
+gls_ot_trip_SRCS       = $(filter-out tb/ot_top/ot_top_cover.sv,$(OT_TOP_SRCS))
+gls_ot_trip_RESET      = tb_gls_ot_reset
+gls_ot_trip_OUT        = gls_ot_trip
 
 GLS_TEST  ?= $(gls_$(GLS_BLOCK)_TEST)
 GLS_TB     = $($(GLS_TEST)_TOP)
