@@ -88,9 +88,12 @@ module ud_fifo #(
   a_ptr_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((32'(wr_ptr_r) + DEPTH - 32'(rd_ptr_r)) % DEPTH) == (32'(count_r) % DEPTH));
-  // The users never pop an empty FIFO.
+  // A pop of an empty FIFO does nothing (the block's users never make one;
+  // ud_port asserts that).
   a_no_underrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |=> (rd_ptr_r == $past(
+      rd_ptr_r
+  )) && (count_r <= COUNT_W'(1)));
   // The head of a non-empty FIFO stays put until popped.
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> $stable(o_data));
