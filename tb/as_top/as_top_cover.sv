@@ -275,15 +275,18 @@ module as_top_cover
   c_irq_masked :
   cover property (i_seq_end && irq_en_r == 3'b000 ##2 !i_irq);
 
-  // Reset in operation, by where the sequence was.
+  // Reset in operation, by where the sequence was: in the reset clock itself,
+  // so these bins are not disabled by the reset (the state is the clock's own).
   c_reset_in_delay :
-  cover property (!i_rst_n && i_busy && frames_r == 0);
+  cover property (disable iff (!reset_seen_r) !i_rst_n && i_busy && frames_r == 0);
   c_reset_in_shift :
-  cover property (!i_rst_n && cs_low && edges_r > 0 && edges_r < 2 * int'(i_frame_bits));
+  cover property (disable iff (!reset_seen_r)
+    !i_rst_n && cs_low && edges_r > 0 && edges_r < 2 * int'(i_frame_bits));
   c_reset_in_hold :
-  cover property (!i_rst_n && cs_low && edges_r == 2 * int'(i_frame_bits));
+  cover property (disable iff (!reset_seen_r)
+    !i_rst_n && cs_low && edges_r == 2 * int'(i_frame_bits));
   c_reset_in_quiet :
-  cover property (!i_rst_n && i_busy && !cs_low && frames_r != 0);
+  cover property (disable iff (!reset_seen_r) !i_rst_n && i_busy && !cs_low && frames_r != 0);
 
 endmodule
 

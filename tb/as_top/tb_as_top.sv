@@ -522,11 +522,13 @@ module tb_as_top
 
   // Every result against the converter models (independent of the model).
   int unsigned n_result_checks;
+  int unsigned n_result_bad;
   task automatic check_results(input string what);
     for (int k = 0; k < int'(cfg.len); k++) begin
       logic [31:0] v;
       rd(off_result(k), v);
       n_result_checks++;
+      if (v[15:0] != expected_result(k)) n_result_bad++;
       chk(v[15:0] == expected_result(k), $sformatf(
           "%s: RESULT[%0d] = %h, expected %h (cs %0d channel %0d)",
           what,
@@ -623,6 +625,13 @@ module tb_as_top
     rd_expect(R_SPI_CFG, 32'h0000_2055, "SPI_CFG lane 1");
     wr(R_SPI_CFG, 32'h0003_0000, 1'b0, 4'b0100);
     rd_expect(R_SPI_CFG, 32'h0003_2055, "SPI_CFG lane 2");
+    // Lanes not written keep CPOL, CPHA and PIPE set.
+    wr(R_SPI_CFG, 32'h0000_0866, 1'b0, 4'b0011);
+    rd_expect(R_SPI_CFG, 32'h0003_0866, "SPI_CFG lanes 0 and 1 with CPOL and CPHA set");
+    wr(R_SEQ_CFG, 32'h0000_0100);
+    wr(R_SEQ_CFG, 32'h0000_0000, 1'b0, 4'b0001);
+    rd_expect(R_SEQ_CFG, 32'h0000_0100, "SEQ_CFG lane 0 with PIPE set");
+    wr(R_SEQ_CFG, 32'h0000_0000);
     wr(R_SPI_CFG, 32'h0000_1000);
     // Partial lanes on a table entry.
     wr(off_cmd(0), 32'h1122_3344);
@@ -813,9 +822,11 @@ module tb_as_top
       ok = f.setup == cfg.setup + 1 && f.hold == cfg.hold + 1 && f.edges == 2 * cfg.bits &&
           f.half_min == h && f.half_max == h && f.idle_at_fall && f.idle_at_rise &&
           f.bits == cfg.bits && f.mosi_setup_min >= exp_su_mosi && f.mosi_hold_min >= exp_hd_mosi;
-      if (f.quiet != 64'hFFFF_FFFF_FFFF_FFFF) begin
-        if (m != 0 && idx % m != 0) quiet_ok = (f.quiet == cfg.quiet + 1);
-        else quiet_ok = (f.quiet >= cfg.quiet + 1);
+      // Inside a sequence the quiet time is exact. Before a sequence's first
+      // frame it is at least the previous sequence's, whose configuration
+      // may have been another: not checked here.
+      if (f.quiet != 64'hFFFF_FFFF_FFFF_FFFF && m != 0 && idx % m != 0) begin
+        quiet_ok = (f.quiet == cfg.quiet + 1);
       end
       idx++;
       if (f.mosi_setup_min < fig_mosi_setup_min) fig_mosi_setup_min = f.mosi_setup_min;
@@ -856,7 +867,7 @@ module tb_as_top
     int unsigned bits_list[4] = '{8, 16, 24, 32};
     int unsigned n_seq = 0;
     int unsigned res_before = n_result_checks;
-    int unsigned res_fail_before = n_fail;
+    int unsigned res_bad_before = n_result_bad;
     int unsigned frames_before = n_frames_checked;
     int unsigned fail_before = n_fail;
     for (int mode = 0; mode < 4; mode++) begin
@@ -871,8 +882,14 @@ module tb_as_top
           c.miso_delay = (di == 0) ? 1 : ((di == 1) ? 15 : 15);
           c.setup = c.div + $urandom_range(3);
           if (c.setup > 255) c.setup = 255;
-          c.hold = ((c.div > c.miso_delay) ? c.div - c.miso_delay : 0) + $urandom_range(3);
+          c.hold  = ((c.div > c.miso_delay) ? c.div - c.miso_delay : 0) + $urandom_range(3);
           c.quiet = $urandom_range(5);
+          // The longest CS times with the slowest clock.
+          if (di == 2) begin
+            c.setup = 255;
+            c.hold  = 255;
+            c.quiet = 255;
+          end
           c.pipe = pl[0];
           c.len = (di == 2) ? 1 : $urandom_range(SEQ_N, 1);
           c.delay = $urandom_range(20);
@@ -901,7 +918,7 @@ module tb_as_top
         fig_mosi_setup_min, fig_mosi_hold_min);
     $display(
         "TARGET spi_results: %0d results read, %0d mismatches against the ADC model's value for the commanded channel, plain and pipelined (target 0 mismatches)",
-        n_result_checks - res_before, n_fail - res_fail_before);
+        n_result_checks - res_before, n_result_bad - res_bad_before);
     chk(fig_timing_ok && n_fail == fail_before, "SPI timing target missed");
   endtask
 
@@ -1311,9 +1328,35 @@ module tb_as_top
     wr(R_IRQ_EN, 32'h0);
   endtask
 
+  // A result field beyond the frame (SHIFT + WIDTH > N): the bits above the
+  // frame read 0 (the model checks every read), WIDTH 1 and 16.
+  task automatic t_format();
+    cfg_t c = random_cfg(1, 2);
+    logic [31:0] v;
+    c.pipe = 1'b0;
+    c.len  = SEQ_N;
+    c.bits = 8;
+    random_table(1'b0);
+    adc_random_values();
+    // The converters keep a layout they can follow (a 4-bit value below the
+    // channel); FORMAT alone selects other bits.
+    c.shift = 0;
+    c.width = 4;
+    prog_cfg(c);
+    for (int f = 0; f < 3; f++) begin
+      int unsigned shift = (f == 0) ? 6 : ((f == 1) ? 0 : 31);
+      int unsigned width = (f == 1) ? 1 : 16;
+      wr(R_FORMAT, {20'h0, 4'(width - 1), 3'h0, 5'(shift)});
+      wr(R_START, 32'h1);
+      wait_idle();
+      for (int k = 0; k < int'(SEQ_N); k++) rd(off_result(k), v);
+      if (f == 2) chk(v == 32'h0, "SHIFT 31 of an 8-bit frame reads 0");
+    end
+  endtask
+
   // Every directed case in one run, in this order; each case is called from
   // one place only (Verilator inlines a task at each of its calls).
-  localparam string DIRECTED[5] = '{"regs", "limit", "prescale", "irq", "reset"};
+  localparam string DIRECTED[6] = '{"regs", "limit", "prescale", "irq", "format", "reset"};
 
   task automatic run_test(input string name);
     string run_list[$];
@@ -1326,6 +1369,7 @@ module tb_as_top
         "prescale": t_prescale();
         "irq": t_irq();
         "reset": t_reset();
+        "format": t_format();
         "lock_zero", "lock_peak", "lock_start":
         t_lock((run_list[k] == "lock_zero") ? 0 : ((run_list[k] == "lock_peak") ? 1 : 2));
         "spi": t_spi();
@@ -1351,6 +1395,7 @@ module tb_as_top
     n_clock_checks = 0;
     n_fail = 0;
     n_result_checks = 0;
+    n_result_bad = 0;
     n_frames_checked = 0;
     fig_mosi_setup_min = 64'hFFFF_FFFF_FFFF_FFFF;
     fig_mosi_hold_min = 64'hFFFF_FFFF_FFFF_FFFF;

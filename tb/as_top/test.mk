@@ -56,15 +56,3 @@ $(eval $(call as_top_test,as_top_random_n,n,random,102,+rounds=40))
 $(eval $(call as_top_test,as_top_random_w,w,random,103,+rounds=30))
 $(eval $(call as_top_test,as_top_random_m,m,random,104,+rounds=40))
 
-# Known failures: as_regs' assertions a_done_sticky and a_ovr_sticky fire in
-# the first clock after a reset that cleared a set DONE or OVR (the flag falls
-# by the reset, not by a W1C); every pin, response and read value still
-# matches the model. The directed runs reset with DONE set, the random runs
-# now and then with DONE or OVR set.
-AS_STICKY_XFAIL := as_regs a_done_sticky/a_ovr_sticky fail in the clock after a reset with DONE or OVR set
-as_top_directed_XFAIL   := $(AS_STICKY_XFAIL)
-as_top_directed_n_XFAIL := $(AS_STICKY_XFAIL)
-as_top_directed_w_XFAIL := $(AS_STICKY_XFAIL)
-as_top_directed_m_XFAIL := $(AS_STICKY_XFAIL)
-as_top_random_d_XFAIL   := $(AS_STICKY_XFAIL)
-as_top_random_w_XFAIL   := $(AS_STICKY_XFAIL)
