@@ -46,7 +46,6 @@ $(eval $(call ud_top_test,ud_top_skew,d139,skew,7))
 $(eval $(call ud_top_test,ud_top_burst,d139,burst,8))
 # Random rounds on fixed seeds.
 $(eval $(call ud_top_test,ud_top_random_d139,d139,random,101,+rounds=40))
-ud_top_random_d139_XFAIL := rtl/ud_flop_ram.sv a_wr_addr_range fails at the first clock edge, before reset has taken effect, from this seed's random initial state (RX FIFO write enable with a write pointer past DEPTH); the run itself passes
 $(eval $(call ud_top_test,ud_top_random_d17,d17,random,102,+rounds=60))
 $(eval $(call ud_top_test,ud_top_random_min,min,random,103,+rounds=60))
 

@@ -279,6 +279,12 @@ module tb_ud_units #(
       w_ack = $urandom_range(99) < ((phase == 3) ? 0 : 25);
       w_err = $urandom_range(99) < ((phase == 2) ? 20 : ((phase == 3) ? 0 : 4));
     end
+    // Quiet inputs while the last frames drain.
+    @(posedge clk);
+    #2;
+    f_push = 1'b0;
+    f_pop  = 1'b0;
+    m_req  = 1'b0;
     repeat (12 * CLK_DIV) @(posedge clk);
     $display(
         "coverage: ud_tx %0d frames (%0d back to back); ud_fifo full in %0d clocks; ud_wb_master %0d ACK, %0d ERR, %0d timeouts",
