@@ -103,6 +103,11 @@ gls_ot_trip_DEF        = OT_GATE_LEVEL
 gls_ot_trip_SRCS       = $(filter-out tb/ot_top/ot_top_cover.sv,$(OT_TOP_SRCS))
 gls_ot_trip_RESET      = tb_gls_ot_reset
 gls_ot_trip_OUT        = gls_ot_trip
+gls_pw_pwm_TEST        = pw_top_random_def_s1
+gls_pw_pwm_DEF         = PW_GATE_LEVEL
+gls_pw_pwm_SRCS        = $(filter-out tb/pw_top/pw_top_cover.sv,$(PW_TOP_SRCS))
+gls_pw_pwm_RESET       = tb_gls_pw_reset
+gls_pw_pwm_OUT         = gls_pw_pwm
 
 GLS_TEST  ?= $(gls_$(GLS_BLOCK)_TEST)
 GLS_TB     = $($(GLS_TEST)_TOP)
