@@ -515,6 +515,26 @@ module tb_pw_top
     @(posedge clk);
   endtask
 
+  // A reset of one clock, then a read whose request is in the first clock
+  // after it (the strobe rises just after the last reset edge), compared
+  // with a value typed from the specification.
+  task automatic reset_read(input logic [11:0] adr, input logic [31:0] value);
+    longint unsigned first_clk;
+    @(posedge clk);
+    #1 rst_n = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    n_resets++;
+    first_clk = wb.clk_count;
+    reg_expect(adr, value, "reset value in the first clock after reset");
+    chk(wb.last_req_clk == first_clk, $sformatf(
+        "read of %03h: request in clock %0d, not in the first clock after reset (%0d)",
+        adr,
+        wb.last_req_clk,
+        first_clk
+        ));
+  endtask
+
   // Stop, program and start: mode, update select, prescaler, period, the
   // three compares, dead times, force, repetition; enable the outputs.
   task automatic setup(
@@ -738,6 +758,9 @@ module tb_pw_top
       };
       // MAPPED lists the offsets in the order of the register table.
       foreach (MAPPED[k]) reg_expect(MAPPED[k], reset_value[k], "reset value");
+      // The same values in the first clock after reset, before the first
+      // load of the active copies: one read there after each reset.
+      foreach (MAPPED[k]) reset_read(MAPPED[k], reset_value[k]);
     end
     // Unmapped offsets: ERR for reads and writes.
     foreach (unmapped[k]) begin
