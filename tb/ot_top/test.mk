@@ -38,3 +38,5 @@ $(eval $(call ot_top_test,ot_top_random_def_s1,def,random,101,+rounds=60))
 $(eval $(call ot_top_test,ot_top_random_def_s2,def,random,102,+rounds=60))
 $(eval $(call ot_top_test,ot_top_random_min,min,random,103,+rounds=60))
 $(eval $(call ot_top_test,ot_top_random_max,max,random,104,+rounds=60))
+# The block's mutant table (make mutants).
+MUT_TABLES += tests/cases/ot_mutants.tsv
