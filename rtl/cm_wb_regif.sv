@@ -33,15 +33,18 @@ module cm_wb_regif (
   logic [31:0] rdata_r;
   logic [31:0] rdata_nxt;
 
+  // The response clock is never a new request, whether or not the master
+  // still holds STB, so each strobe gets exactly one answer. The request
+  // depends on the bus and the response flops alone, apart from the terms
+  // that take the register file's decode, so no tool sees a loop through it.
+  assign strobe       = i_wb_cyc && i_wb_stb;
+  assign resp_pending = ack_r || err_r;
+  assign o_req_valid  = strobe && !resp_pending;
+
   always_comb begin
-    strobe       = i_wb_cyc && i_wb_stb;
-    // The response clock is never a new request, whether or not the master
-    // still holds STB, so each strobe gets exactly one answer.
-    resp_pending = ack_r || err_r;
-    o_req_valid  = strobe && !resp_pending;
-    ack_nxt      = o_req_valid && !i_req_err;
-    err_nxt      = o_req_valid && i_req_err;
-    rdata_nxt    = (ack_nxt && !i_wb_we) ? i_req_rdata : '0;
+    ack_nxt   = o_req_valid && !i_req_err;
+    err_nxt   = o_req_valid && i_req_err;
+    rdata_nxt = (ack_nxt && !i_wb_we) ? i_req_rdata : '0;
   end
 
   always_ff @(posedge i_clk) begin

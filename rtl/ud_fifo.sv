@@ -40,11 +40,14 @@ module ud_fifo #(
     return (ptr == PTR_LAST) ? '0 : ptr + 1'b1;
   endfunction
 
+  // A place freed by a pop is free from the next clock, so a full FIFO's
+  // ready never depends on this clock's pop. Ready and valid depend on the
+  // count alone, each in its own statement, so the engine that pushes and
+  // pops in the same clock sees no loop through this unit.
+  assign o_ready = (count_r != COUNT_FULL);
+  assign o_valid = (count_r != '0);
+
   always_comb begin
-    // A place freed by a pop is free from the next clock, so a full FIFO's
-    // ready never depends on this clock's pop.
-    o_ready    = (count_r != COUNT_FULL);
-    o_valid    = (count_r != '0);
     push       = i_push && o_ready;
     pop        = i_pop && o_valid;
     wr_ptr_nxt = push ? ptr_inc(wr_ptr_r) : wr_ptr_r;

@@ -50,8 +50,11 @@ module ud_wb_master
   logic                         tmo_hit;
   logic                         start;
 
+  // CYC depends on the state alone, in its own statement, so a slave that
+  // answers in the first CYC clock sees no loop through the end terms.
+  assign access = (state_r == WBM_ACCESS);
+
   always_comb begin
-    access    = (state_r == WBM_ACCESS);
     answered  = i_wb_ack || i_wb_err;
     tmo_hit   = access && !answered && (wait_r == WAIT_LAST);
     o_end     = access && (answered || tmo_hit);
