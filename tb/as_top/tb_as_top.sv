@@ -632,6 +632,13 @@ module tb_as_top
     wr(R_SEQ_CFG, 32'h0000_0000, 1'b0, 4'b0001);
     rd_expect(R_SEQ_CFG, 32'h0000_0100, "SEQ_CFG lane 0 with PIPE set");
     wr(R_SEQ_CFG, 32'h0000_0000);
+    // Lanes not written keep SETUP, HOLD and QUIET.
+    wr(R_SPI_TIME, 32'h0003_0201);
+    wr(R_SPI_TIME, 32'h00FF_FFAA, 1'b0, 4'b0001);
+    rd_expect(R_SPI_TIME, 32'h0003_02AA, "SPI_TIME lane 0 with HOLD and QUIET set");
+    wr(R_SPI_TIME, 32'h0044_5500, 1'b0, 4'b0110);
+    rd_expect(R_SPI_TIME, 32'h0044_55AA, "SPI_TIME lanes 1 and 2 with SETUP set");
+    wr(R_SPI_TIME, 32'h0000_0000);
     wr(R_SPI_CFG, 32'h0000_1000);
     // Partial lanes on a table entry.
     wr(off_cmd(0), 32'h1122_3344);
