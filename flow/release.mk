@@ -108,11 +108,11 @@ gls_pw_pwm_DEF         = PW_GATE_LEVEL
 gls_pw_pwm_SRCS        = $(filter-out tb/pw_top/pw_top_cover.sv,$(PW_TOP_SRCS))
 gls_pw_pwm_RESET       = tb_gls_pw_reset
 gls_pw_pwm_OUT         = gls_pw_pwm
-gls_ud_port_TEST       = ud_top_random_d139
-gls_ud_port_DEF        = UD_GATE_LEVEL
-gls_ud_port_SRCS       = $(filter-out tb/ud_top/ud_top_cover.sv,$(UD_TOP_SRCS))
-gls_ud_port_RESET      = tb_gls_ud_reset
-gls_ud_port_OUT        = gls_ud_port
+gls_as_adc_seq_TEST    = as_top_random_d
+gls_as_adc_seq_DEF     = AS_GATE_LEVEL
+gls_as_adc_seq_SRCS    = $(filter-out tb/as_top/as_top_cover.sv,$(AS_TOP_SRCS))
+gls_as_adc_seq_RESET   = tb_gls_as_reset
+gls_as_adc_seq_OUT     = gls_as_adc_seq
 
 GLS_TEST  ?= $(gls_$(GLS_BLOCK)_TEST)
 GLS_TB     = $($(GLS_TEST)_TOP)

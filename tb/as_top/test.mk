@@ -14,8 +14,9 @@ AS_TOP_ARGS := +verilator+error+limit+40
 # The bench prints its check count; a run without checks fails here too.
 AS_TOP_POST := grep -qE "^TEST PASSED: .* [1-9][0-9]* checks" sim.log
 
-# Build name, parameters.
-AS_B_d  := -GSEQ_N=8 -GCS_N=4
+# Build name, parameters. The default set (SEQ_N 8, CS_N 4) is the bench's
+# own parameter defaults, with no -G, as a test on the netlist (make gls) must be.
+AS_B_d  :=
 AS_B_n  := -GSEQ_N=1 -GCS_N=1
 AS_B_w  := -GSEQ_N=16 -GCS_N=4
 AS_B_m  := -GSEQ_N=3 -GCS_N=2
