@@ -113,6 +113,11 @@ gls_as_adc_seq_DEF     = AS_GATE_LEVEL
 gls_as_adc_seq_SRCS    = $(filter-out tb/as_top/as_top_cover.sv,$(AS_TOP_SRCS))
 gls_as_adc_seq_RESET   = tb_gls_as_reset
 gls_as_adc_seq_OUT     = gls_as_adc_seq
+gls_ud_port_TEST       = ud_top_random_d139
+gls_ud_port_DEF        = UD_GATE_LEVEL
+gls_ud_port_SRCS       = $(filter-out tb/ud_top/ud_top_cover.sv,$(UD_TOP_SRCS))
+gls_ud_port_RESET      = tb_gls_ud_reset
+gls_ud_port_OUT        = gls_ud_port
 
 GLS_TEST  ?= $(gls_$(GLS_BLOCK)_TEST)
 GLS_TB     = $($(GLS_TEST)_TOP)
