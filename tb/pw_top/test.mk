@@ -11,8 +11,9 @@ PW_TOP_ARGS := +verilator+error+limit+40
 # The bench prints its check count; a run without checks fails here too.
 PW_TOP_POST := grep -qE "^TEST PASSED: .* [1-9][0-9]* checks" sim.log
 
-# Build name, parameters.
-PW_B_def := -GCNT_W=16 -GDT_W=10
+# Build name, parameters. The default set (CNT_W 16, DT_W 10) is the bench's
+# own parameter defaults, with no -G, as a test on the netlist (make gls) must be.
+PW_B_def :=
 PW_B_min := -GCNT_W=8 -GDT_W=10
 PW_B_max := -GCNT_W=16 -GDT_W=16
 
@@ -41,3 +42,5 @@ $(eval $(call pw_top_test,pw_top_random_def_s1,def,random,101,+rounds=40))
 $(eval $(call pw_top_test,pw_top_random_def_s2,def,random,102,+rounds=40))
 $(eval $(call pw_top_test,pw_top_random_min,min,random,103,+rounds=40))
 $(eval $(call pw_top_test,pw_top_random_max,max,random,104,+rounds=40))
+# The block's mutant table (make mutants).
+MUT_TABLES += tests/cases/pw_mutants.tsv
