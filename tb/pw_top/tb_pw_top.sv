@@ -515,24 +515,27 @@ module tb_pw_top
     @(posedge clk);
   endtask
 
-  // A reset of one clock, then a read whose request is in the first clock
-  // after it (the strobe rises just after the last reset edge), compared
-  // with a value typed from the specification.
+  // A reset of one clock with a read whose request is in the first clock
+  // after it, compared with a value typed from the specification. The read
+  // is started in the reset clock: a strobe in a reset clock gets no answer,
+  // so the strobe held into the first clock after reset is the request.
   task automatic reset_read(input logic [11:0] adr, input logic [31:0] value);
-    longint unsigned first_clk;
+    longint unsigned ticket;
     @(posedge clk);
     #1 rst_n = 1'b0;
+    ticket = bus_issued;
+    fork
+      reg_expect(adr, value, "reset value in the first clock after reset");
+    join_none
     @(posedge clk);
     #1 rst_n = 1'b1;
     n_resets++;
-    first_clk = wb.clk_count;
-    reg_expect(adr, value, "reset value in the first clock after reset");
-    chk(wb.last_req_clk == first_clk, $sformatf(
-        "read of %03h: request in clock %0d, not in the first clock after reset (%0d)",
-        adr,
-        wb.last_req_clk,
-        first_clk
-        ));
+    @(negedge clk);
+    chk(
+        wb.cyc === 1'b1 && wb.stb === 1'b1 && wb.we === 1'b0 && {wb.adr, 2'b00} === adr &&
+        wb.ack === 1'b0 && wb.err === 1'b0,
+        $sformatf("read of %03h: no request in the first clock after reset", adr));
+    wait (bus_done > ticket);
   endtask
 
   // Stop, program and start: mode, update select, prescaler, period, the
