@@ -1301,6 +1301,38 @@ module tb_regs
     clocks(1);
   endtask
 
+  // ---------------------------------------------------------------- directed: long statistics
+  // 2^17 violating and then 1000 clean records back to back, so that both
+  // counters carry through their bits 9 to 17 (the other tests count a few
+  // hundred records); ARM then clears them from there.
+  task automatic test_stats_long();
+    localparam int unsigned N_VIOL = 1 << 17;
+    localparam int unsigned N_CLEAN = 1000;
+    logic [31:0] viol_or;
+    viol_t viol;
+    set_capturing(1'b1);
+    clocks(1);
+    viol_or = 0;
+    /*verilator unroll_disable*/
+    for (int rec_i = 0; rec_i < N_VIOL; rec_i++) begin
+      viol = viol_t'(1 << $urandom_range(0, VIOL_W - 1));
+      send_stat(viol);
+      viol_or |= 32'(viol);
+    end
+    /*verilator unroll_disable*/
+    for (int rec_i = 0; rec_i < N_CLEAN; rec_i++) send_stat('0);
+    read_expect("STAT_CYCLES, long run", REG_STAT_CYCLES, N_VIOL + N_CLEAN, '1, 1'b0);
+    read_expect("STAT_VIOL_CYCLES, long run", REG_STAT_VIOL_CYCLES, N_VIOL, '1, 1'b0);
+    read_expect("STAT_VIOL_OR, long run", REG_STAT_VIOL_OR, viol_or, '1, 1'b0);
+    write_expect("ARM after the long run", REG_CTRL, 32'(1 << CTRL_ARM), 4'hF, 1'b0);
+    clocks(2);
+    read_expect("STAT_CYCLES, ARM after the long run", REG_STAT_CYCLES, 0, '1, 1'b0);
+    read_expect("STAT_VIOL_CYCLES, ARM after the long run", REG_STAT_VIOL_CYCLES, 0, '1, 1'b0);
+    read_expect("STAT_VIOL_OR, ARM after the long run", REG_STAT_VIOL_OR, 0, '1, 1'b0);
+    set_capturing(1'b0);
+    clocks(1);
+  endtask
+
   // ---------------------------------------------------------------- directed: CONFIG
   task automatic test_config();
     read_expect("CONFIG0", REG_CONFIG0, {8'(TS_W), 8'(ADDR_W), 8'(DATA_W), 8'(DEPTH)}, '1, 1'b0);
@@ -1835,6 +1867,7 @@ module tb_regs
       "ctrl": test_ctrl();
       "irq": test_irq();
       "stats": test_stats();
+      "stats_long": test_stats_long();
       "config": test_config();
       "abort_b2b": test_abort_b2b();
       "guard_timing": test_guard_timing();

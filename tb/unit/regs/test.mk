@@ -43,3 +43,7 @@ $(eval $(call regs_test,regs_random_max,regs_max,$(REGS_MAX_PARAMS),+test=random
 $(eval $(call regs_test,regs_new_regs,regs_default,,+test=new_regs,20))
 $(eval $(call regs_test,regs_new_regs_min,regs_min,$(REGS_MIN_PARAMS),+test=new_regs,21))
 $(eval $(call regs_test,regs_new_regs_max,regs_max,$(REGS_MAX_PARAMS),+test=new_regs,22))
+
+# The statistics counters through their bits 9 to 17: 2^17 + 1000 records
+# back to back, then ARM.
+$(eval $(call regs_test,regs_stats_long,regs_default,,+test=stats_long,23))
