@@ -43,12 +43,17 @@ module pw_outstage
   logic [PW_PHASES-1:0] on_h_gated;
   logic [PW_PHASES-1:0] on_l_gated;
 
+  // A kill wins over any write; a set while killed is refused. The enable
+  // has a block of its own: the dead-time generators take it and return the
+  // sides, so sharing a block with the pin terms would look like a loop.
   always_comb begin
-    // A kill wins over any write; a set while killed is refused.
     o_refused = i_en_wr && i_en_wdata && i_kill;
     if (i_kill) moe_nxt = 1'b0;
     else if (i_en_wr) moe_nxt = i_en_wdata;
     else moe_nxt = moe_r;
+  end
+
+  always_comb begin
     pol_h_nxt  = i_pol_wr ? i_pol_h : pol_h_r;
     pol_l_nxt  = i_pol_wr ? i_pol_l : pol_l_r;
     // The enable of the next clock gates the pins directly, so a kill or a
