@@ -74,9 +74,14 @@ fi
 run_test build_bench
 case "$verdict" in
   ERROR*) report "$verdict (bench alone)" ;;
-  # Both the bench's checks and assertions print "Assertion failed": with the
-  # RTL's turned into covers, any failure here is the bench's own.
-  FAIL*) report "KILLED by $test (bench alone: ${verdict#FAIL })" ;;
+  # The bench's $error and its checkers' assertions print "Assertion failed"
+  # too: with the RTL's assertions turned into covers, any failure here is
+  # the bench's own check (or its cycle watchdog).
+  FAIL*)
+    how=${verdict#FAIL }
+    [ "$how" != assertion ] || how=check
+    report "KILLED by $test (bench alone: $how)"
+    ;;
 esac
 
 # Run 2, with the RTL's assertions, as the design ships them.
