@@ -94,8 +94,9 @@ elab: tools-elab
 # NAME_TRACE (1: build with --trace for a VCD), NAME_POST (a command run after
 # a passing simulation, in the test's run folder; it must exit 0) and
 # NAME_XFAIL (a known failure, with its reason; it runs, is reported and does
-# not fail the target) and NAME_FLIST (the RTL file lists; rtl/ribbon_trace.f
-# unless set).
+# not fail the target), NAME_FLIST (the RTL file lists; rtl/ribbon_trace.f
+# unless set) and NAME_TIMEOUT (the wall-clock guard of a run in seconds, 600
+# unless set; a run past it fails).
 TESTS :=
 include $(sort $(shell find tb -name test.mk))
 
@@ -113,6 +114,7 @@ define test_rules
 $(1)_BUILD ?= $(1)
 $(1)_SEED  ?= 1
 $(1)_FLIST ?= $(RTL_F)
+$(1)_TIMEOUT ?= 600
 ifeq ($$(filter $$($(1)_BUILD),$$(DEFINED_BUILDS)),)
 DEFINED_BUILDS += $$($(1)_BUILD)
 # The build's Verilator options and inputs, in one place for the build and
@@ -135,7 +137,7 @@ $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(
 endif
 $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	@mkdir -p $$(@D)
-	@cd $$(@D) && { rc=0; timeout 600 $(CURDIR)/$$< +verilator+seed+$$($(1)_SEED) +verilator+rand+reset+2 \
+	@cd $$(@D) && { rc=0; timeout $$($(1)_TIMEOUT) $(CURDIR)/$$< +verilator+seed+$$($(1)_SEED) +verilator+rand+reset+2 \
 	    +seed=$$($(1)_SEED) $$($(1)_ARGS) > sim.log 2>&1 || rc=$$$$?; echo $$$$rc > exit_code; }
 	@cd $$(@D) && if [ "$$$$(cat exit_code)" = 0 ] && grep -q '^TEST PASSED' sim.log \
 	    && ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED' sim.log \

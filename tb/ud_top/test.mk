@@ -55,6 +55,9 @@ $(foreach b,d16 d17 d100 min,\
   $(eval $(call ud_top_test,ud_top_directed_$(b),$(b),directed,20)))
 $(eval $(call ud_top_test,ud_top_overrun_min,min,overrun,21))
 $(eval $(call ud_top_test,ud_top_short_dmax,dmax,short,22))
+# About 10 million clocks at 65535 clocks a bit: more wall-clock room than the
+# other runs on a loaded machine; the bench's cycle watchdog still bounds it.
+ud_top_short_dmax_TIMEOUT := 1800
 
 # System test: the port drives ribbon_trace's Wishbone slave; a capture of
 # host-bus cycles from the host model is armed and read back over the UART.
