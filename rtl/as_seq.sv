@@ -58,20 +58,31 @@ module as_seq
   logic          [     AS_IDX_W-1:0] issue_entry;
   logic                              frames_left;
 
+  // The trigger, busy and accept terms depend on registers alone, in a block
+  // of their own: the register file takes them for its lock and returns the
+  // prescale clear, so sharing a block with the prescale count or the state
+  // machine would look like a loop.
   always_comb begin
-    hw_event = (trig_zero_r && i_trig_sel[AS_TRIG_ZERO]) || (trig_peak_r && i_trig_sel[AS_TRIG_PEAK]);
+    hw_event  = (trig_zero_r && i_trig_sel[AS_TRIG_ZERO]) || (trig_peak_r && i_trig_sel[AS_TRIG_PEAK]);
     hw_fire = hw_event && (pre_cnt_r == i_prescale);
+    trigger = hw_fire || sw_start_r;
+    o_busy = (state_r != SEQ_IDLE);
+    o_accept = trigger && !o_busy;
+    o_overrun = trigger && o_busy;
+  end
+
+  always_comb begin
     pre_cnt_nxt = pre_cnt_r;
     // A CTRL write restarts the prescale; skipped events count in any state.
     if (i_prescale_clr) pre_cnt_nxt = '0;
     else if (hw_fire) pre_cnt_nxt = '0;
     else if (hw_event) pre_cnt_nxt = pre_cnt_r + 1'b1;
+  end
 
-    trigger     = hw_fire || sw_start_r;
-    o_busy      = (state_r != SEQ_IDLE);
-    o_accept    = trigger && !o_busy;
-    o_overrun   = trigger && o_busy;
-
+  // The frame to issue depends on registers and the table alone, in a block
+  // of its own, apart from the state machine that takes the SPI master's
+  // ready, which itself takes the chip select chosen here.
+  always_comb begin
     // M frames: LEN, plus the extra frame of a pipelined converter.
     last_entry  = AS_FRM_W'(i_len_m1);
     frames      = last_entry + 1'b1 + AS_FRM_W'(i_pipe);
@@ -80,12 +91,14 @@ module as_seq
     issue_entry = (issued_r > last_entry) ? i_len_m1 : issued_r[AS_IDX_W-1:0];
     o_start_cs  = i_tab_cs[issue_entry];
     o_start_cmd = i_tab_cmd[issue_entry];
+  end
 
-    state_nxt   = state_r;
-    dly_nxt     = dly_r;
-    issued_nxt  = issued_r;
-    o_start     = 1'b0;
-    o_seq_end   = 1'b0;
+  always_comb begin
+    state_nxt  = state_r;
+    dly_nxt    = dly_r;
+    issued_nxt = issued_r;
+    o_start    = 1'b0;
+    o_seq_end  = 1'b0;
     case (state_r)
       SEQ_IDLE: begin
         if (o_accept) begin

@@ -82,9 +82,13 @@ module as_spi_master
       .o_q    (miso_sync)
   );
 
+  // Ready depends on the state and the count alone, in statements of their
+  // own: the sequencer takes it and returns the start, so sharing a block
+  // with the start terms would look like a loop.
+  assign cnt_zero = (cnt_r == '0);
+  assign o_ready  = (state_r == SPI_IDLE) || ((state_r == SPI_QUIET) && cnt_zero);
+
   always_comb begin
-    cnt_zero   = (cnt_r == '0);
-    o_ready    = (state_r == SPI_IDLE) || ((state_r == SPI_QUIET) && cnt_zero);
     load       = i_start && o_ready;
     edge_last  = {i_frame_bits, 1'b0};
     // An SCLK edge is issued at the end of the setup time and of every half

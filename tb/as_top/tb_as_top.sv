@@ -194,7 +194,11 @@ module tb_as_top
             mdl.dcount, mdl.mstate, mdl.mcount, mdl.edge_no);
       end
       if (mdl.valid && mdl.clk == now) clock_check(strobe);
-      if (adc_drive[0] + adc_drive[1] + adc_drive[2] + adc_drive[3] > 1) two_drivers_seen = 1'b1;
+      // Before the first reset edge the chip selects are the flops' start
+      // values, which no specification constrains: count from the model's
+      // first valid clock on.
+      if (mdl.valid && (adc_drive[0] + adc_drive[1] + adc_drive[2] + adc_drive[3] > 1))
+        two_drivers_seen = 1'b1;
       // START requests as the bus shows them (the request clock).
       if (rst_n && strobe && !wb.ack && !wb.err && wb.we && {wb.adr, 2'b00} == R_START &&
           wb.sel[0] && wb.dat_w[0] && !(mdl.ack_r || mdl.err_r)) begin
