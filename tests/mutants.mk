@@ -17,8 +17,9 @@ MUT_WAIVE_MAX := 2
 # Each mutant build uses two compile jobs.
 MUT_JOBS    ?= $(shell n=$(JOBS); echo $$(( n > 3 ? n / 2 : 1 )))
 MUT_TIMEOUT ?= 1500
-# Mutant builds need no coverage counters.
-MUT_VFLAGS  := $(SIM_VFLAGS)
+# Mutant builds need no coverage counters, and their tests are short: the
+# C++ is compiled at -O0, which builds in a fraction of the time.
+MUT_VFLAGS  := $(subst -CFLAGS -O1,-CFLAGS -O0,$(SIM_VFLAGS))
 
 # The rows of the tables, without comments and headers: table, then the row.
 mut_rows = awk -F'\t' '!/^\#/ && !/^$$/ && $$1 != "id" { print FILENAME "\t" $$0 }' $(MUT_TABLES)
