@@ -11,9 +11,13 @@ the bus side it has inputs only. One 50 MHz clock; target library sky130hd.
 The specification is [doc/spec.rst](doc/spec.rst): units, phase model, violation rules, record
 format, trigger stages and sequence mode, capture control, register map and latencies.
 
-The repository also holds a companion block for the same drive, **hb_bridge**, the host-bus slave
-that turns the CPU's host-bus cycles into Wishbone accesses ([section below](#hb_bridge-host-bus-to-wishbone-bridge)).
-Each block has its own top, unit prefix, file list, specification and tests, and builds alone.
+The repository also holds the companion blocks for the same drive: **hb_bridge**, the host-bus
+slave that turns the CPU's host-bus cycles into Wishbone accesses
+([section below](#hb_bridge-host-bus-to-wishbone-bridge)), and the drive's own blocks
+([section below](#the-drive-blocks)): **pw_pwm** (three-phase PWM with dead time), **ot_trip**
+(overcurrent trip latch with blanking), **ud_port** (UART debug port into Wishbone) and
+**as_adc_seq** (SPI ADC sequencer locked to the PWM). Each block has its own top, unit prefix, file
+list, specification and tests, and builds alone.
 
 ## Ports
 
@@ -48,20 +52,31 @@ Each block has its own top, unit prefix, file list, specification and tests, and
 ## Layout of the repository
 
 - `rtl/`: the designs, one module per file: `rt_*` and `ribbon_trace.sv` (file list
-  `rtl/ribbon_trace.f`), `hb_*` (file list `rtl/hb_bridge.f`); `rtl/lint_waivers.vlt` holds the
-  Verilator waivers (there are none).
+  `rtl/ribbon_trace.f`), `hb_*` (`rtl/hb_bridge.f`), `pw_*` (`rtl/pw_pwm.f`), `ot_*`
+  (`rtl/ot_trip.f`), `ud_*` (`rtl/ud_port.f`), `as_*` (`rtl/as_adc_seq.f`), and the two shared
+  wrappers of the drive blocks, `cm_sync_2ff.sv` (two-flop synchronizer) and `cm_wb_regif.sv`
+  (Wishbone register-slave front end), listed in the file lists that use them;
+  `rtl/lint_waivers.vlt` holds the Verilator waivers (there are none).
 - `tb/unit/`: unit benches; `tb/top/`: the ribbon-trace top-level bench and its cover points
   (`rt_top_cover.sv`); `tb/hb_top/`: the hb_bridge bench, its cover points (`hb_top_cover.sv`) and
   the system test; `tb/common/`: the BFM-ported host-bus model, the Wishbone master and protocol
-  checker; `tb/gls/`: the reset checks of the synthesized netlists (`tb_gls_reset.sv`,
-  `tb_gls_hb_reset.sv`). Each test folder registers its tests in a `test.mk`.
-- `tb/coverage.mk`, `tb/coverage_exclusions.txt`: the coverage target and its one exclusion file.
-- `tests/cases/mutants.tsv` (ribbon-trace) and `tests/cases/hb_mutants.tsv` (hb_bridge): the tables
-  of deliberate test bugs of `make mutants` (`tests/mutants.mk`, `tests/mutant_run.sh`). No test input is taken from elsewhere, so there is no `tests/fixtures/`.
+  checker; `tb/pw_top/`, `tb/ot_top/`, `tb/ud_top/` (with the system test `ud_sys`),
+  `tb/as_top/`: the drive blocks' top-level benches, reference models and cover points;
+  `tb/drive_loop/` (pw_pwm and ot_trip wired together) and `tb/drive_sys/` (all blocks);
+  `tb/gls/`: the reset checks of the synthesized netlists (`tb_gls_reset.sv`, `tb_gls_hb_reset.sv`,
+  `tb_gls_pw_reset.sv`, `tb_gls_ot_reset.sv`, `tb_gls_ud_reset.sv`, `tb_gls_as_reset.sv`). Each
+  test folder registers its tests in a `test.mk`.
+- `tb/coverage.mk`, `tb/coverage_exclusions.txt`, `tb/coverage_scope.vlt`: the coverage target, its
+  one exclusion file and the Verilator configuration that keeps the counters to the RTL.
+- `tests/cases/mutants.tsv` (ribbon-trace), `hb_mutants.tsv`, `pw_mutants.tsv`, `ot_mutants.tsv`,
+  `ud_mutants.tsv`, `as_mutants.tsv`: the tables of deliberate test bugs of `make mutants`
+  (`tests/mutants.mk`, `tests/mutant_run.sh`), one per block. No test input is taken from
+  elsewhere, so there is no `tests/fixtures/`.
 - `formal/`: SymbiYosys proofs (`*.sby`, wrappers `fv_*.sv`) and `formal/formal.mk`.
 - `flow/`: OpenROAD flow settings (`config.mk`, `constraint.sdc`), the layout report reader
   (`pnr_report.tcl`), the release targets (`release.mk`) and the elaboration checks (`elab.tcl`).
-- `doc/spec.rst`, `doc/hb_bridge.rst`: the specifications.
+- `doc/spec.rst`, `doc/hb_bridge.rst`, `doc/pw_pwm.rst`, `doc/ot_trip.rst`, `doc/ud_port.rst`,
+  `doc/as_adc_seq.rst`: the specifications.
 
 ## Build and test
 
@@ -76,8 +91,8 @@ make run-NAME                                 # one test; logs in build/test/run
 make pnr PNR_SET=default                      # release check: layout, default parameters
 make pnr PNR_SET=max                          # release check: layout, widest parameters
 make gls                                      # release check: the synthesized netlist
-make pnr PNR_BLOCK=hb_bridge PNR_SET=default  # the same for hb_bridge (also PNR_SET=max)
-make gls GLS_BLOCK=hb_bridge
+make pnr PNR_BLOCK=hb_bridge PNR_SET=default  # the same for another block (also PNR_SET=max):
+make gls GLS_BLOCK=hb_bridge                  #   hb_bridge, pw_pwm, ot_trip, ud_port, as_adc_seq
 ```
 
 - `lint`: Verilator `-Wall --lint-only` and slang `-Wextra` on each block's RTL at its default,
@@ -91,29 +106,35 @@ make gls GLS_BLOCK=hb_bridge
   (`--x-initial unique`, `+verilator+rand+reset+2`), on fixed seeds; it ends with the line
   `test: N passed, N failed` and fails on any failure not in the known-issues list (a known failure
   runs, is reported as `XFAIL` and does not fail the target). The test builds carry Verilator's
-  line, branch and user coverage.
-- `coverage`: merges the coverage data of every test run with verilator_coverage, counts the line and
-  branch points of the files in `rtl/` (both blocks) after the exclusions of
-  `tb/coverage_exclusions.txt` (each with its reason), fails below 90 % lines or 90 % branches or on
-  any data it cannot read, and counts the test plans' cover bins of each block on their own
-  (`tb/top/rt_top_cover.sv`, `tb/hb_top/hb_top_cover.sv`), listing every bin no test hits; a cover
-  file that gives no bin fails it.
-- `mutants`: applies each of the 30 one-line faults of each block's table (`tests/cases/mutants.tsv`,
-  `tests/cases/hb_mutants.tsv`) to a copy of the tree under `build/mutants/`, builds and runs the
-  test the table names, judges each table on its own (30 faults, 15 control and 15 datapath, at
-  most two waived), and fails on a survivor that is not waived, on a build error, a time-out or a
-  stale table line (none of which is a kill).
+  line, branch, toggle, expression and user coverage, counted in the RTL only
+  (`tb/coverage_scope.vlt`: the benches get no counters; the test plans' cover points stay).
+- `coverage`: merges the coverage data of every test run with verilator_coverage, counts the line,
+  branch, toggle (each bit of each signal, each way) and expression (each term) points of the files
+  in `rtl/` (all blocks) after the exclusions of `tb/coverage_exclusions.txt` (each with its
+  reason), prints the four figures per block and per file and lists every point never hit
+  (`build/cov/uncovered.txt`), fails below 90 % of any of the four kinds or on any data it cannot
+  read, and counts the test plans' cover bins of each block on their own (one cover file per
+  block, registered by its `test.mk`), listing every bin no test hits; a cover file that gives no
+  bin fails it.
+- `mutants`: applies each of the 30 one-line faults of each block's table (`tests/cases/*mutants.tsv`)
+  to a copy of the tree under `build/mutants/`, builds and runs the test the table names, first
+  with the RTL's own assertions turned into cover statements (the bench's checks alone), then, if
+  the bench passes, with them; judges each table on its own (30 faults, 15 control and 15
+  datapath, at most two waived), and fails on a survivor that is not waived, on a row whose kill
+  column (`bench`, `assertion`, or `none` for a waived survivor) is not what the runs gave, on a
+  build error, a time-out or a stale table line (none of which is a kill).
 - `pnr` (outside CI): the stock OpenROAD flow on sky130hd, slow (ss, 100 C, 1.60 V) and fast (ff,
   -40 C, 1.95 V) corners, 20 ns clock, 4 ns input and output delays on every port; then
   `flow/pnr_report.tcl` fails on an unrouted net, a router DRC or antenna violation, a port without a
   delay, or negative setup or hold slack at either corner (timed per corner on the final database
   with its extracted parasitics). `make pnr-report` reads a finished run again.
 - `gls` (outside CI): the flow's synthesis of the default set; (a) a top-level test on the netlist
-  with the kit's sky130hd cell models in Verilator (`top_nominal`; for hb_bridge
-  `hb_top_random_d16_b2_s1`), (b) the block's reset bench of `tb/gls/` in Icarus: all flops and the
-  data pins start unknown, and from the last reset clock on every output (ribbon-trace: o_wb_ack,
-  o_wb_err, o_irq, o_trig, o_wb_dat; hb_bridge: rdy_n, the output enable, CYC, STB and the error
-  status) must be known; then bus traffic must end as the specification says.
+  with the kit's sky130hd cell models in Verilator (`top_nominal`; for the other blocks the one
+  named in `flow/release.mk`), (b) the block's reset bench of `tb/gls/` in Icarus: all flops and
+  the data pins start unknown, and from the last reset clock on every output (ribbon-trace:
+  o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat; hb_bridge: rdy_n, the output enable, CYC, STB and
+  the error status; the drive blocks: their control and interface outputs) must be known; then
+  traffic must behave as the specification says.
 
 Tests register themselves in a `test.mk` beside their bench (see the comment in the Makefile). The
 ribbon-trace top-level bench drives the pins with the host model of `tb/common` (ported from the
@@ -121,9 +142,10 @@ KS8695PX host-bus BFM, state machine `ibcsm`: its four timing knobs per cycle, r
 ready and read-data driver, an `i_trip` driver and the Wishbone master in `tb/common`; a reference
 model written from the specification predicts every record, the status, the statistics, `o_irq`,
 `o_trig` and the sequencer state every clock, and a scoreboard reads the whole buffer through the
-window. As a second opinion, `top_sigrok` dumps the bus pins to VCD and decodes them with sigrok-cli's
-parallel decoder, clocked on the rising edge of the lane-0 write strobe, against the write data read
-back from the buffer.
+window. As a second opinion, `top_sigrok` (DATA_W 16), `top_sigrok_w8` and `top_sigrok_w32` dump
+the bus pins to VCD and decode them with sigrok-cli's parallel decoder, clocked on the rising edge
+of the lane-0 write strobe, against the write data read back from the buffer; the script decodes
+eight data lines a run, one run per byte lane, and joins the lanes.
 
 ## Status
 
@@ -135,11 +157,15 @@ exact pre-trigger count and the post-trigger stop count, the flop buffer, and th
 the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
-`make mutants` ran in one `.ci/run` in a clean clone with CI=true and an empty HOME):
+`make coverage` ran in one `.ci/run` in a clean clone of commit 0a163bd with CI=true and an empty
+HOME; the mutant figures come from the runner of `make mutants`, `tests/mutant_run.sh`, over every
+row of each table, as each block's text says, not from that `.ci/run`, whose mutant step was still
+running when the work had to land):
 
-- `make lint`: clean for both blocks at their three parameter sets, with no waiver.
-- `make elab`: no latch, loop, undriven or multiply driven net, both blocks, three sets each.
-- `make formal`: 76 tasks (36 of ribbon-trace, 40 of hb_bridge), all PASS: full proofs by abc pdr
+- `make lint`: clean for all six blocks at their three parameter sets, with no waiver.
+- `make elab`: no latch, loop, undriven or multiply driven net, all six blocks, three sets each.
+- `make formal`: 124 tasks (36 of ribbon-trace, 40 of hb_bridge, the rest of the drive blocks,
+  in their sections), all PASS: full proofs by abc pdr
   or k-induction, and cover runs that show the properties are not vacuous. ribbon-trace: the capture control at DEPTH 16, 32, 64
   (default set) and 128 (widest set), each as a model task (abc pdr: the ports against the wrapper's
   model of the specification) and a property task (k-induction: pointers never overrun, pre-trigger
@@ -149,8 +175,7 @@ What was run, and what it gave (each figure names the make target that measured 
   slave; the statistics (one per counted record, saturating at 2^32 - 1 without wrapping, cleared on
   ARM; `regs_stats`). hb_bridge: its four properties at four parameter sets with i_wb_timeout free
   (section below).
-- `make test`: 190 tests (142 of ribbon-trace, 48 of hb_bridge with the system test), all pass, none
-  a known failure. The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
+- `make test`: 286 (145 of ribbon-trace, 48 of hb_bridge with its system test, 20 of pw_pwm, 25 of ot_trip, 24 of ud_port with its system test, 22 of as_adc_seq, and drive_loop and drive_sys) tests, all pass, none a known failure (per block in its section). The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
   DATA_W 8, 16 and 32 (nine builds), each with sequence mode off, sequence mode on, and the
   post-trigger stop count on (513 lines):
   - no record lost with back-to-back nominal cycles: `lost=0` on all 27 runs;
@@ -162,39 +187,43 @@ What was run, and what it gave (each figure names the make target that measured 
     timeout 64 (one under the address and chip-select limits is zero setup clocks), and at the
     largest phase limits 2^TCNT_W - 1 (there the timeout limit is 2^WCNT_W - 2, the largest that can
     flag: the wait run saturates at 2^WCNT_W - 1), on all 27 runs.
-- `top_sigrok` (in `make test`): sigrok-cli's parallel decoder agrees with the recorded write data.
+- `top_sigrok`, `top_sigrok_w8`, `top_sigrok_w32` (in `make test`, DEPTH 64 at DATA_W 16, 8 and
+  32): sigrok-cli's parallel decoder agrees with the recorded write data, 24 of 24 words each.
 - `hb_sys` (in `make test`): the bridge driven by the host model, ribbon_trace watching its pins
   (the bridge's rdy_n included): 54 records read back through ribbon-trace's window match the
   accesses (kind, byte enables, address, data, delta), none flagged at the default limits except the
   three cycles with an injected fault, each with its expected flag.
-- `make coverage`: over the files of `rtl/` (both blocks), 99.0 % of line points
-  (197 of 199) and 99.5 % of branches (189 of 190), after the exclusions of
-  `tb/coverage_exclusions.txt`: the two packages and ribbon_trace.sv (no statements), and the
-  assertion-only code of six ribbon-trace units. Never hit: a `case` of `hb_host.sv` and of
-  `hb_wb_master.sv` each (the FSMs' default items) and the statistics' saturation branch of
-  `rt_regs.sv` (proven by `regs_stats` instead; Known issues). Cover points: all 99 bins of
-  `rt_top_cover` and all 58 of `hb_top_cover` hit.
+- `make coverage`: over the files of `rtl/` (all blocks), after the exclusions of
+  `tb/coverage_exclusions.txt` (the packages, the assertion-only sections, case defaults no state
+  reaches, the delta and mark fields a cycle record carries as 0 before the stamper, each with its
+  reason): 100.0 % of line points (411 of 411), 99.8 % of branches (519 of 520), 98.1 % of toggle points (42,554 of 43,358) and 99.1 % of expression terms (1,452 of 1,465). Per block (line, branch, toggle, expression): ribbon_trace 100.0 / 99.2 / 99.8 / 97.2 %, hb_bridge 100 / 100 / 99.2 / 100 %, pw_pwm 100 / 100 / 98.7 / 100 %, ot_trip 100 / 100 / 93.2 / 100 % (ot_regs 86.4 % of toggles: constant-zero bits of its read images), ud_port 100 / 100 / 99.5 / 100 %, as_adc_seq 100 / 100 / 97.4 / 100 %. Never hit in
+  ribbon-trace and hb_bridge: constant bits inside live signals (the high bits of hb_host's byte
+  address, rt_regs' word-aligned byte address bits, zero-extension bits), the timestamp bits above
+  16 at TS_W 17 to 24 (2^16 to 2^23 idle clocks), the lane-mismatch terms of the DATA_W 8 builds,
+  and the statistics' saturation branch of `rt_regs.sv` (proven by `regs_stats`; Known issues).
+  The toggle figure counts a register's random start value and its reset as a toggle each way
+  (Known issues); measured by hand from an all-zero start, ribbon-trace and hb_bridge give 97.9 %
+  of toggles. Cover points: every bin of every block's cover file hit: rt_top_cover 99 of 99, hb_top_cover 58 of 58, pw_top_cover 64 of 64, ot_top_cover 108 of 108, ud_top_cover 69 of 69, as_top_cover 69 of 69.
 - `make mutants`: ribbon-trace's 30 faults (`tests/cases/mutants.tsv`, 15 control, 15 datapath,
-  drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by their tests, 1 survivor
-  waived as equivalent (m09, Known issues), 0 errors; hb_bridge's 30 (section below): 30 killed.
+  drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by the bench alone (the test with the RTL's assertions turned into covers), 1 survivor waived as equivalent (m09, Known issues), 0 errors; hb_bridge's 30 (section
+  below): 30 killed by the bench alone, 0 errors. Each fault is first run with the RTL's assertions turned into covers: a kill
+  there is the bench's own checks.
 - `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
-  empty HOME): passed in 21 min (1,236 s) on this 8-core machine.
-- `make gls` (default set; synthesized netlist of the RTL at commit e99671d, 9,791 cell instances;
-  rtl/ differs from this commit's in assertions only, which synthesis does not read): (a)
+  empty HOME): `make lint` to `make coverage` passed in 34 min (14:53 to 15:27; formal 5 min, test 28 min), its `make mutants` step (120 faults, 4 at a time) still running when the work had to land, on this 8-core machine, while layout runs shared it.
+- `make gls` (default set; netlist synthesized from the RTL of commit 001a13c, which is the RTL of
+  `rtl/ribbon_trace.f` at this commit too, 9,791 cell instances): (a)
   `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
   values: every output (o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat) known from the last reset
   clock on for 327 clocks, and 66 register and window reads each with exactly one of ACK or ERR.
   The netlist build runs at -O0: Verilator 5.052 at -O2 gives wrong window reads on the kit's cell
   models (the same netlist with the cells' Liberty functions passes at -O2, and Icarus shows no
   difference between the two).
-- `make pnr PNR_SET=default` (RTL at commit 20ed1cb: rtl/ has since changed in assertions, which
-  synthesis does not read, and in rt_trigger's event terms, rewritten with one term, which a Yosys
-  equivalence check of the two rt_trigger versions at the default parameters, run by hand and not a
-  make target, proved equivalent; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V;
-  20 ns clock; 4 ns input and output delays on every port): all 10,734 signal nets routed, no router
-  DRC or antenna violation; worst slack: slow setup +5.153 ns, hold +0.763 ns; fast setup +11.613 ns,
-  hold +0.252 ns; 9,900 cells after synthesis, 17,285 standard cells placed (0.193 mm2 of cells on a
-  0.483 mm2 die, 40 %). About 2 h 15 min on 4 cores of a loaded machine.
+- `make pnr PNR_SET=default` (RTL of commit 001a13c, which is the RTL of `rtl/ribbon_trace.f` at this commit
+  too; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V; 20 ns clock; 4 ns input and output delays on
+  every port): all 10,684 signal nets routed, no router DRC or antenna violation; worst slack: slow
+  setup +5.430 ns, hold +0.749 ns; fast setup +11.585 ns, hold +0.241 ns; 9,791 cells after
+  synthesis, 17,252 standard cells placed (0.1946 mm2 of cells on a 0.4845 mm2 die, 41 %). 232 min
+  on 4 cores of a heavily loaded machine.
 - `make pnr PNR_SET=max` (DEPTH 128, DATA_W 32, ADDR_W 16, TS_W 24, TCNT_W 12, at 25 % core
   utilization; RTL at commit c6bb60a, rtl/ since changed in assertions only; same corners, clock and
   port delays): all 27,243 signal nets routed, no router DRC or antenna violation; worst slack: slow
@@ -246,21 +275,261 @@ unless a release target is named):
 - `make coverage`: its RTL counts with ribbon-trace's (above); the test plan's 58 cover bins
   (`tb/hb_top/hb_top_cover.sv`, doc/hb_bridge.rst, Test plan) are all hit.
 - `make mutants`: its own 30 faults (`tests/cases/hb_mutants.tsv`, 15 control, 15 datapath, drawn
-  once with shuf, seed 20261219, across hb_host, hb_wbuf, hb_wb_master, hb_err and hb_bridge): 30 killed by their tests (in every run a failed RTL assertion is among the errors),
-  none survived, 0 errors.
-- `make gls GLS_BLOCK=hb_bridge` (default set, netlist of the RTL of this commit; 698 cell
-  instances): (a) `hb_top_random_d16_b2_s1` on the netlist in Verilator: TEST PASSED, 41,844 checks;
-  (b) Icarus from unknown values: every reset and control output known from the last reset clock on,
-  then 9 host cycles and 7 accesses as the specification says: TEST PASSED, 199 checks. PASSED.
-- `make pnr PNR_BLOCK=hb_bridge PNR_SET=default`: all 928 signal nets routed, no router DRC or antenna
-  violation; worst slack at 20 ns: slow setup +8.863 ns, hold +0.913 ns; fast setup +11.631 ns, hold
-  +0.257 ns; 698 cells after synthesis, 1,187 standard cells placed (0.0109 mm2 on a 0.0246 mm2 die).
-  13 minutes on 2 cores.
-- `make pnr PNR_BLOCK=hb_bridge PNR_SET=max` (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8): all 1,777 signal
-  nets routed, no router DRC or antenna violation; slow setup +8.720 ns, hold +0.909 ns; fast setup
-  +11.544 ns, hold +0.255 ns; 1,359 cells after synthesis, 2,662 placed (0.0309 mm2 on a 0.0718 mm2
-  die). 19 minutes on 2 cores. Both layouts were run again on the RTL of this commit (4 and 8 minutes
-  on 3 cores), with the same figures.
+  once with shuf, seed 20261219, across hb_host, hb_wbuf, hb_wb_master, hb_err and hb_bridge):
+  30 killed by the bench alone, 0 errors.
+- `make gls GLS_BLOCK=hb_bridge` (default set, netlist of the RTL of commit 2361a69, which is the
+  RTL of `rtl/hb_bridge.f` at this commit too; 698 cell instances): (a) `hb_top_random_d16_b2_s1`
+  on the netlist in Verilator: TEST PASSED, 41,844 checks; (b) Icarus from unknown values: every
+  reset and control output known from the last reset clock on, then 9 host cycles and 7 accesses as
+  the specification says: TEST PASSED, 199 checks. PASSED.
+- `make pnr PNR_BLOCK=hb_bridge PNR_SET=default` (RTL of commit 2361a69, as above): all 928 signal
+  nets routed, no router DRC or antenna violation; worst slack at 20 ns: slow setup +8.940 ns, hold
+  +0.909 ns; fast setup +11.618 ns, hold +0.255 ns; 698 cells after synthesis, 1,187 standard cells
+  placed (0.0109 mm2 on a 0.0246 mm2 die). 40 minutes on 2 cores of a loaded machine.
+- `make pnr PNR_BLOCK=hb_bridge PNR_SET=max` (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8; RTL of commit 2361a69, as above): all 1,778 signal nets routed, no router
+  DRC or antenna violation; slow setup +9.828 ns, hold +0.905 ns; fast setup +11.593 ns, hold
+  +0.254 ns; 1,359 cells after synthesis, 2,669 placed (0.0309 mm2 on a 0.0718 mm2 die). 23 minutes
+  on 2 cores.
+- CYC, the queue's ready and the request now each sit in a statement of their own, apart from the
+  terms that take the other side's answer, so that Verilator reports no UNOPTFLAT in any build of
+  the block (the loop it saw was at block level, not a real one; Yosys's loop check finds none).
+
+## The drive blocks
+
+Four more companion blocks for the same drive, each usable alone (own top, prefix, package, file
+list, specification, tests, proofs, mutant table and release checks), meeting each other by plain
+synchronous one-clock pulses and levels. The three register slaves (pw_pwm, ot_trip, as_adc_seq)
+take a 4 KiB Wishbone window (byte address bits 11:2) through the shared front end
+`rtl/cm_wb_regif.sv`; every asynchronous input goes through the shared two-flop synchronizer
+`rtl/cm_sync_2ff.sv`. No block imports another block's package.
+
+```
+            o_sync_zero / o_sync_peak ------------------------> as_adc_seq i_trig_zero / i_trig_peak
+  pw_pwm    o_edge[2:0] (a gate output turned on) ------------> ot_trip i_blank[2:0]
+            o_sync_zero ---------------------------------------> ot_trip i_cycle
+            i_kill <-------------------------------------------- ot_trip o_trip
+  as_adc_seq o_limit ------------------------------------------> ot_trip i_ext
+  comparator pins (asynchronous) -------------------------------> ot_trip i_cmp[N_CH-1:0]
+```
+
+Two benches wire them together: `tb/drive_loop/` (pw_pwm and ot_trip alone: the kill latency from
+the comparator pin, blanking, cycle-by-cycle and latched recovery) and `tb/drive_sys/` (hb_bridge,
+driven by the host-bus model, masters a bench address decoder with pw_pwm at 0x0000, ot_trip at
+0x1000 and as_adc_seq at 0x2000; ribbon_trace watches the host bus; every host cycle recorded, none flagged, the ADC samples locked to the PWM, an out-of-window result tripping the PWM off through the trip latch).
+
+### pw_pwm: three-phase PWM with dead time
+
+[doc/pw_pwm.rst](doc/pw_pwm.rst). One counter of CNT_W bits (8 to 16, default 16) with an 8-bit
+prescaler, up (edge-aligned) or up-down (center-aligned), start, stop, software load, repetition
+count and a phase load on i_sync_in; three compares, each giving one phase's reference; period,
+prescaler, compares, dead times and forces double-buffered and loaded only at the update event (at
+zero, at the peak or both) or in every stopped clock; per phase a dead-time generator (rising and
+falling dead times of DT_W bits, 10 to 16, default 10; a pulse shorter than its dead time gives no
+pulse) and the output stage: polarity per output, a force per phase (itself dead-timed), the main
+output enable, all six outputs straight from flops. i_kill makes all six inactive in the next clock
+and clears the enable; a set while i_kill is high is refused and flagged. Outputs o_sync_zero,
+o_sync_peak, o_edge[2:0], o_irq (update event, kill, refused enable; W1C status and an enable per
+cause).
+
+What was run for pw_pwm (figures from the `.ci/run` above unless another target is named):
+
+- `make lint`, `make elab`: clean at the default set (CNT_W 16, DT_W 10), the narrowest (CNT_W 8)
+  and the widest (CNT_W 16, DT_W 16).
+- `make formal`: `pw_gate` (no overlap, dead-time spacing, the exact turn-on rule, kill and
+  disable give inactive outputs, the enable rises only after a set with i_kill low; any demand,
+  dead times changing in any clock; at DT_W 10 and 16), `pw_top` (at the ports, every input free:
+  kill and the enable at the pins, one ACK or ERR per strobe, shadow loads only at an update event
+  or while stopped; at the three sets), and the cover runs `pw_cover`: all PASS.
+- `make test`: unit benches of the time base, compare, dead-time generator and output stage, each
+  against its own model of doc/pw_pwm.rst; the top-level bench (reference model of counter,
+  compare, dead time and output stage, a gate-signal monitor that measures every pulse and gap at
+  the six pins, Wishbone writes at random clocks, kill and sync drivers): directed (the
+  specification's timing diagrams typed in and compared clock by clock), sweep, drift and random
+  tests at the three sets, with resets in operation. TARGET lines, in both counter modes: no
+  overlap and no gap shorter than its dead time, every turn-on exactly its dead time after the
+  reference edge (or absent), duty and period exact every period, no drift over 3,012 periods, 0
+  mid-period changes of the active copies, every output inactive in the first clock after i_kill:
+  0 violations in every run (e.g. `pw_top_random_def_s1`: 0 in 7,612 gaps, 8,759 turn-ons and
+  12,865 periods in up mode; 0 in 6,150, 6,546 and 9,714 in up-down mode).
+- `make mutants MUT_TABLES=tests/cases/pw_mutants.tsv` (run on commit cd41710, pw_pwm's RTL then but for the later statement split of pw_outstage, whose two rows follow their lines): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over the pw_ units but the package: 411 candidate lines); one of them (p17, the reset value of the active prescaler copy) survived at first and got a new check, a read of every register in the first clock after a reset.
+- `make pnr PNR_BLOCK=pw_pwm PNR_SET=default` (RTL at commit a833562, before two small logic
+  changes: a compare of 0 is never high also on a counter loaded as 0 counting down, and the
+  enable's write strobe skips the ERR decision): all 2,905 signal nets routed, no router DRC or
+  antenna violation; slow setup +6.996 ns, hold +0.905 ns; fast setup +11.665 ns, hold +0.296 ns;
+  2,712 cells after synthesis, 3,554 placed (0.0240 mm2 on a 0.0615 mm2 die). 125 min on 2 cores
+  of a loaded machine. `make pnr PNR_BLOCK=pw_pwm PNR_SET=max` (CNT_W 16, DT_W 16): not finished: a run on
+  commit a848f1a was ended at global route and a second, on the RTL of this commit, was stopped to
+  free the machine (Known issues).
+- `make gls GLS_BLOCK=pw_pwm`: (default set; netlist of the RTL of commit ef85225, which is the RTL of
+  `rtl/pw_pwm.f` at this commit too; 2,754 cell instances): (a) `pw_top_random_def_s1` on the
+  netlist: TEST PASSED, 831,778 checks (779,833 clocks compared with the model, every TARGET line
+  0); (b) Icarus from unknown values: the six gate outputs inactive from the clock after the first
+  reset edge, every output but the read data known and at its reset value from the last reset
+  clock on, then register reset values, ERR cases, an up-mode timing diagram of the
+  specification, a one-clock kill, a refused enable, a sync load and a reset with the outputs
+  active: TEST PASSED, 753 checks. PASSED.
+
+### ot_trip: overcurrent trip latch with blanking
+
+[doc/ot_trip.rst](doc/ot_trip.rst). N_CH comparator channels (1 to 8, default 4), each through
+cm_sync_2ff, with an enable, a polarity and a digital filter of F consecutive clocks (0 to 255;
+F = 0 is no filter); BLANK_N blanking windows (1 to 8, default 3), each (re)opened by its i_blank
+pulse for a programmable number of clocks and chosen per channel by a mask, holding the channel's
+filter in reset; trip sources: a qualified channel outside blanking, i_ext and a software force;
+latched or cycle-by-cycle mode (cleared at the next i_cycle once the cause is gone). o_trip comes
+from a flop, 2 + F + 1 clocks after the comparator pin outside blanking; it never falls while a
+cause holds. Status: sticky causes, the first cause, a saturating 16-bit trip count, the open
+windows; a write-one clear, refused (and flagged) while a cause is active; configuration writes
+while tripped are ERR; o_irq a level with an enable per cause.
+
+What was run for ot_trip (figures from the `.ci/run` above unless another target is named):
+
+- `make lint`, `make elab`: clean at the default set (N_CH 4, BLANK_N 3), the narrowest (1, 1) and
+  the widest (8, 8).
+- `make formal`: `ot_trip` (o_trip rises exactly at the stated latency of every qualified channel
+  outside blanking, at three sets; it never rises without a cause, never falls while a cause holds;
+  a refused clear changes nothing; one ACK or ERR per strobe; each at the default and widest sets)
+  and the cover runs `ot_cover`: all PASS, by k-induction with invariants that tie the wrapper's
+  model to the units' registers.
+- `make test`: unit benches of ot_channel, ot_blank, ot_latch and ot_regs at three sets each, and
+  the top-level bench (reference model of doc/ot_trip.rst compared every clock; a comparator-pin
+  driver that changes a pin at any point inside a clock, pulses of any length at any phase of a
+  window): targets, directed, reset and random tests at the three sets, with resets in operation.
+  TARGET lines on every channel at F = 0, 1, 2 and 255: latency from the pin 3, 4, 5 and 258
+  clocks (2 + F + 1) in every trial; a pulse one clock shorter than the filter never trips, one of
+  the filter's length always does; no pulse inside a window trips a blanked channel, a pulse from
+  the first pin clock after the window trips it at the same latency; o_trip never low while a
+  cause holds, and every clear while a cause holds refused.
+- `drive_loop` (in `make test`): pw_pwm and ot_trip wired as the drive wires them: all six gate
+  outputs inactive 4, 5, 6 and 259 clocks after the comparator pin at F = 0, 1, 2 and 255 (ot_trip's
+  2 + F + 1 and pw_pwm's one clock from i_kill); pulses inside the turn-on windows never trip;
+  cycle-by-cycle mode resumes switching in the next period once the enable is set again, latched
+  mode only after a clear and the enable.
+- `make mutants MUT_TABLES=tests/cases/ot_mutants.tsv` (run on ot_trip's RTL of commit b104b36, the same but for cm_wb_regif's statement split): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over ot_channel, ot_blank, ot_latch, ot_regs and ot_trip: 286 candidate lines).
+- `make gls GLS_BLOCK=ot_trip` (default set; 1,377 cell instances): (a) `ot_top_random_def_s1` on
+  the netlist: TEST PASSED, 22,633 checks; (b) Icarus from unknown values: o_trip, o_irq, ACK and
+  ERR known from the last reset clock on, then reset values, the F = 2 latency, blanking, clears,
+  the force, i_ext with i_cycle and a reset while tripped: TEST PASSED, 590 checks. PASSED (RTL of
+  commit b104b36, unchanged since but for cm_wb_regif's statement split).
+- `make pnr PNR_BLOCK=ot_trip PNR_SET=default` (RTL of commit 9f93d58; b104b36 only moved text):
+  all 1,569 signal nets routed, no router DRC or antenna violation; slow setup +10.736 ns, hold
+  +0.896 ns; fast setup +11.641 ns, hold +0.264 ns; 1,377 cells after synthesis, 1,902 placed
+  (0.0134 mm2 on a 0.0336 mm2 die). 55 min on 2 cores of a loaded machine.
+- `make pnr PNR_BLOCK=ot_trip PNR_SET=max` (N_CH 8, BLANK_N 8; same RTL): all 3,330 signal nets
+  routed, no router DRC or antenna violation; slow setup +9.439 ns, hold +0.898 ns; fast setup
+  +11.660 ns, hold +0.265 ns; 3,044 cells after synthesis, 4,093 placed (0.0287 mm2 on a 0.0724 mm2
+  die). 58 min on 2 cores.
+
+### ud_port: UART debug port into Wishbone
+
+[doc/ud_port.rst](doc/ud_port.rst). A Wishbone B4 classic master (32 bits, one access at a time,
+no-answer timeout) driven by binary command frames over a UART (8N1, LSB first): read (1 to 256
+words), write (1 to WR_WORDS words, default 16) and ping, with byte selects, a 32-bit address,
+auto-increment or a fixed address and a CRC-8 (CRC-8/ROHC); write data is held in the port until
+the frame's CRC checks, so a frame with a bad CRC, a framing error, a break, a gap or a lost byte
+writes nothing. Every frame gets exactly one response (status, the word where a burst stopped, the
+read data, CRC-8). CLK_DIV clocks a bit (16 to 65535, default 139: the UART forum post's 115200
+baud from 16 MHz); the receiver samples each bit at clock floor(CLK_DIV/2) of the bit counted
+from the start edge after the synchronizer (bit b at pin sample s + b x CLK_DIV + 69 at 139).
+Receive and transmit FIFOs whose depths, with the divisor and the timeout, must meet the relations
+that elaboration checks (doc/ud_port.rst, Parameters), so that no byte is lost with frames back to
+back.
+
+What was run for ud_port (figures from the `.ci/run` above unless another target is named):
+
+- `make lint`, `make elab`: clean at the default set, the narrowest (CLK_DIV 16, WR_WORDS 1,
+  RX_DEPTH 14, TX_DEPTH 2, WB_TIMEOUT 1, GAP_BITS 2) and the widest (CLK_DIV 65535, WR_WORDS 32,
+  RX_DEPTH 256, TX_DEPTH 64, WB_TIMEOUT 65535, GAP_BITS 65535).
+- `make formal`: `ud_cmd` (a frame that fails its CRC starts no write; exactly one response per
+  frame; the parser back in IDLE within the stated bound after a break or a gap; at WR_WORDS 2 and
+  32) and `ud_wb` (one access at a time, CYC and STB held until ACK, ERR or the timeout; at
+  timeouts 1, 4, 256 and 65535), with cover runs: all PASS.
+- `make test`: unit benches of ud_rx (clock by clock from the pin samples, at CLK_DIV 139, 16 and
+  17) and of ud_tx, ud_fifo and ud_wb_master; the top-level bench (a UART line model with
+  bit-time error, glitch, framing-error and break knobs, a receiver that measures every bit of
+  o_tx, a Wishbone memory model with random waits, ERR and no answer, and a reference model of the
+  command engine that predicts every Wishbone access and every response byte, with its own
+  CRC-8): basic, errors (every status code), pin, gap, reset (mid-frame and mid-access), overrun,
+  skew, burst, random and directed tests at CLK_DIV 139, 16, 17, 100 and 65535; and `ud_sys`, the
+  port driving ribbon_trace's Wishbone slave: it arms a capture of 40 host-bus cycles from the host
+  model and reads the buffer back over the UART, 33 records matching the reference. TARGET lines:
+  every bit on o_tx exactly CLK_DIV clocks (10,320 bits at 139; also at 16, 17, 100 and 65535);
+  bits right only at pin sample s + 139 b + 69 received 10 of 10, the same bits one clock early or
+  late received wrong (also at 16, 17 and 100); 0 errors at 134.83 and 143.17 clocks a bit (139 x
+  0.97 and x 1.03), frames back to back, in both directions; a 256-word read and a WR_WORDS write
+  back to back with wait states up to the timeout: 1,032 of 1,032 response bytes right, 0 idle
+  clocks between or inside the responses (also at 16, 17, 100 and the narrowest set; at 65535 one
+  short write frame).
+- `make mutants`: `tests/cases/ud_mutants.tsv`, 30 faults drawn (15 control, 15 datapath) but not
+  registered in make mutants: 21 of 30 run, 19 killed by the bench alone, 2 survivors (u05, u07)
+  that change no output the specification defines (equivalence not yet proven), 9 not run (Known
+  issues).
+- `make gls GLS_BLOCK=ud_port` (default set, 4,701 cell instances): (a) `ud_top_random_d139` on the netlist: not finished (the netlist build took 1,353 s on the loaded machine; its simulation was ended before a result); (b) Icarus from
+  unknown values (tb/gls/tb_gls_ud_reset.sv), run by hand with the commands of make gls on a
+  netlist of the same flow: o_tx, CYC and STB known and idle from the last reset clock on, every
+  o_tx bit 139 clocks, a ping, a write, a read with wait states, a bad CRC, a timeout and a reset
+  while a response is sent at the specification's latencies: TEST PASSED, 133,483 checks.
+- `make pnr PNR_BLOCK=ud_port`: not finished: the default set's detailed route ran 90 minutes on 2 cores of a loaded
+  machine (synthesis 4,682 cells, setup slack after clock-tree synthesis +6.65 ns, no global-route
+  overflow, router violations 2,912 then 1,022 then 958) and was stopped before its end; the widest
+  set was not run (Known issues).
+
+### as_adc_seq: SPI ADC sequencer locked to the PWM
+
+[doc/as_adc_seq.rst](doc/as_adc_seq.rst). An SPI master (modes 0 to 3, MSB first, frames of 8 to
+32 bits, SCLK = i_clk / (2 x (DIV + 1)), CS_N chip selects of 1 to 4, default 4, with CS setup,
+hold and quiet time; i_miso through cm_sync_2ff with a take point that allows for its delay); a
+sequence table of SEQ_N entries (1 to 16, default 8: chip select and command word) run once per
+trigger (i_trig_zero, i_trig_peak or software, every Mth, after a programmable delay), the first
+CS edge exactly 3 + DELAY clocks after the trigger; a pipelined-ADC option; double-buffered results
+(shift and width select the frame's bits) latched at the sequence end, a sequence count and a done
+interrupt; overrun (a trigger while a sequence runs: dropped, counted, flagged, interrupt); a window
+compare per entry driving o_limit (a level until cleared) and its interrupt.
+
+What was run for as_adc_seq (figures from the `.ci/run` above unless another target is named):
+
+- `make lint`, `make elab`: clean at the default set (SEQ_N 8, CS_N 4), the narrowest (1, 1) and
+  the widest (16, 4).
+- `make formal`: `as_props` (one chip select active at a time; a sequence never starts while one
+  runs; the CPU-visible result set changes only at a sequence end; one ACK or ERR per strobe; each
+  at the three sets) and the cover runs `as_cover`: all PASS.
+- `make test`: unit benches of as_spi_master (every mode at DIV 0 to 255, CS times 0 and 255, the
+  MISO delay table: delays up to the table's bound at its smallest DIV received right, one DIV
+  lower lost) and as_seq (clock by clock against a model of trigger, prescale, overrun, delay and
+  frame issue); the top-level bench (plain and pipelined SPI ADC models with per-channel values and
+  a MISO delay knob, an SPI timing monitor, a trigger driver, the reference model of
+  doc/as_adc_seq.rst compared every clock) at four sets, with resets in operation. TARGET lines:
+  the first CS edge exactly 3 + DELAY clocks after 3,000 of 3,000 triggers from each source (1,000
+  PWM periods at DELAY 0, 37 and 1000); SPI timing in all four modes at DIV 0, 7 and 255 as
+  programmed, MOSI stable around every sampling edge; 85 results, 0 mismatches against the ADC
+  model, plain and pipelined; 299 of 299 triggers inside a running sequence counted, 36 of 36
+  outside started a sequence, none lost.
+- `drive_sys` (in `make test`): hb_bridge (DATA_W 32, ADDR_W 12) driven by the host model sets up the PWM
+  (up-down, period 500 clocks, dead times 3), the trip latch (i_ext, latched) and the sequencer
+  (four entries on the PWM's o_sync_zero, DELAY 10, a window per entry); the first CS edge at
+  o_sync_zero + 13 (3 + DELAY) in 9 of 9 sequences and every frame 68 clocks after the last; an
+  ADC value outside its window raises o_limit at the frame's CS fall + 69, o_trip at + 70 and all
+  six gate outputs inactive from + 71 (ot_trip's one clock from i_ext, pw_pwm's one clock from
+  i_kill); the status of the three blocks and the bridge read back through the bridge as the
+  specifications state; 51 of 51 host cycles recorded by ribbon_trace, none flagged at its default
+  limits: TEST PASSED, 333 checks.
+- `make mutants`: `tests/cases/as_mutants.tsv`, 30 faults drawn (15 control, 15 datapath) but not
+  registered in make mutants: 16 of 30 run, all 16 killed by the bench alone (one after a new
+  partial-lane write check of SPI_TIME), 14 not run (Known issues).
+- `make gls GLS_BLOCK=as_adc_seq` (default set, 6,071 cell instances): (a) `as_top_random_d` on the netlist: every output matched the reference
+  model in all 201,945 clocks, but the run failed on a bench check that counted the clock before
+  the first reset edge (two chip selects low from the flops' start values); the bench now counts
+  from the model's first valid clock, and (a) was not run again; (b) Icarus from unknown values
+  (tb/gls/tb_gls_as_reset.sv), run by hand on the same netlist: outputs known from the last reset
+  clock on at their reset values, register reset values and ERR rules, the lock, an overrun, two
+  sequences with their frame timing, results, o_limit, interrupts and a reset in a frame: TEST
+  PASSED, 929 checks (Known issues).
+- `make pnr PNR_BLOCK=as_adc_seq PNR_SET=default` (RTL of commit 4ff1ec9; since then two
+  assertion fixes and one statement split): all 6,276 signal nets routed, no router DRC or antenna
+  violation; slow setup +7.885 ns, hold +0.682 ns; fast setup +11.668 ns, hold +0.208 ns; 6,071
+  cells after synthesis, 8,330 placed (0.0639 mm2 on a 0.1623 mm2 die). 142 min on 2 cores of a
+  loaded machine. `make pnr PNR_BLOCK=as_adc_seq PNR_SET=max`: not run to the end (stopped in synthesis when
+  the machine was needed; Known issues).
 
 
 ## Known issues
@@ -272,15 +541,61 @@ unless a release target is named):
 - `make gls` builds the netlist at -O0: Verilator 5.052 at -O2 returns wrong window reads on the
   kit's sky130hd cell models (the netlist with the cells' Liberty functions passes at -O2).
 - The statistics counters' saturation at 2^32 - 1 is not reached by any simulation (it needs 2^32
-  cycles): it is proven (`regs_stats`) and asserted, but it stays the one RTL branch point
+  cycles): it is proven (`regs_stats`) and asserted, but it stays an RTL branch point that
   `make coverage` reports as never hit.
 - A limit written in the very clock a cycle closes is not tested: the timeout uses the limit of the
   close clock and the flags the limit of the clock after. Limit writes are refused while capturing,
   so this cannot reach a record or the statistics.
-- The sigrok cross-check runs on the default build only, and on clean write cycles (its clock is the
-  lane-0 write strobe).
+- The sigrok cross-check runs on clean write cycles only (its clock is the lane-0 write strobe), at
+  DATA_W 8, 16 and 32 with DEPTH 64.
 - In sequence mode a record that is both a stage-A and a stage-B event only arms (doc/spec.rst,
   Sequence mode), so identical A and B settings never fire: the rule, not a fault.
-- The time of `.ci/run` above was measured on an 8-core machine; on a 2-core machine the test and
-  mutant builds take longer than the half-hour aim.
-
+- The toggle figure of `make coverage` counts a register's random start value (the tests start
+  from random state) and its reset as one toggle each way, so it overstates what the tests do:
+  ribbon-trace and hb_bridge give 99.7 % as counted and 97.9 % from an all-zero start (measured by
+  hand, not by a make target); the drive blocks were not measured from a zero start.
+- Exclusions name whole signals, not bits: constant bits inside live signals (the high bits of
+  hb_host's byte address, the word-aligned low bits of rt_regs' byte address, zero-extension
+  bits) stay counted as never hit.
+- Verilator still reports UNOPTFLAT in ribbon-trace's builds (`ribbon_trace` req_valid,
+  `rt_cycle_decoder` strobe_cnt and live_run): loops at block level, not real ones (Yosys's loop
+  check finds none); they were left so that the layout and netlist figures above hold for the RTL
+  of this commit. The other five blocks show none.
+- ud_port: the mutant table `tests/cases/ud_mutants.tsv` is drawn but not registered in
+  `make mutants`: 21 of its 30 faults run (19 killed by the bench alone), 2 survivors (u05, the
+  reset value of a header index; u07, the hold value of an entry's kind) that change no output the
+  specification defines, and a third expected (u22, read data past DEPTH, undefined by the
+  specification): three equivalent faults are one more than a table may waive, and their
+  equivalence proofs were not finished.
+- ud_port: `make gls` (a) not finished (its netlist simulation was ended before a result); (b) passed by hand; `make pnr PNR_BLOCK=ud_port` not finished at the default
+  set (stopped in detailed route) and not run at the widest.
+- ud_port: no unit bench of ud_cmd, which the specification's verification plan names (the engine
+  is covered by the top-level bench and the ud_cmd proofs); the random rounds have no reset in
+  operation; the read burst's CYC-low spacing between accesses is not checked. The largest-divisor
+  test (`ud_top_short_dmax`, about 10 million clocks) has a 1800 s wall-clock guard.
+- as_adc_seq: the mutant table `tests/cases/as_mutants.tsv` is drawn but not registered in
+  `make mutants`: 16 of 30 run, all killed by the bench alone; 14 not run.
+- as_adc_seq: `make gls` (a) failed on a bench check (two chip selects counted in the clock before
+  the first reset edge, from the flops' start values; every output matched the model in all
+  201,945 clocks); the bench was fixed and (a) not run again; (b) passed by hand. `make pnr
+  PNR_SET=max` not run to its end; the default-set layout is from commit 4ff1ec9 (since then two
+  assertion fixes and a statement split). No unit benches of as_result and as_regs (covered clock
+  by clock through the top-level bench). The `as_cover` cover task took about 250 s on a loaded
+  machine, over the two-minute aim.
+- as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
+  when consecutive entries use the same converter (the specification's rule).
+- pw_pwm: the layouts are not of the final RTL: the default set passed at commit a833562,
+  before two small logic changes (a compare of 0 never high also on a counter loaded as 0 counting
+  down; the enable's write strobe skipping the ERR decision) and a statement split; the widest set
+  did not finish (ended at global route once, stopped once).
+- pw_pwm: the gate outputs reset to 0 with active-high polarity; a board whose gate driver is
+  active low sees its gates on through reset until software writes the polarity (the
+  specification's reset values; a reset-polarity parameter would be the remedy).
+- ot_trip: configuration writes are ERR while tripped, so a comparator stuck active can only be
+  cleared by reset (the specification's rule). The seeded mutant draw put no fault inside ot_channel
+  or ot_blank (their logic is killed through the mask and polarity wiring faults only).
+- drive_sys runs one seed with no reset in operation and no random round; o_sync_peak is wired but
+  not selected as a trigger; ribbon_trace's i_trip is not wired to o_trip; trip clear and recovery
+  are tested in tb/drive_loop only.
+- CI time: `make lint` to `make coverage` took 34 minutes in the `.ci/run` above, with two layout runs and mutant runs sharing the machine, and its mutant step about half an hour more on this 8-core machine, over the half-hour aim; on a 2-core machine the test and
+  mutant builds take longer still.
