@@ -157,10 +157,8 @@ exact pre-trigger count and the post-trigger stop count, the flop buffer, and th
 the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
-`make coverage` ran in one `.ci/run` in a clean clone of commit 0a163bd with CI=true and an empty
-HOME; the mutant figures come from the runner of `make mutants`, `tests/mutant_run.sh`, over every
-row of each table, as each block's text says, not from that `.ci/run`, whose mutant step was still
-running when the work had to land):
+`make mutants` ran in one `.ci/run` in a clean clone of commit 0a163bd with CI=true and an empty
+HOME; its mutant builds were then at C++ -O1, since changed to -O0 for build time):
 
 - `make lint`: clean for all six blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, all six blocks, three sets each.
@@ -209,7 +207,7 @@ running when the work had to land):
   below): 30 killed by the bench alone, 0 errors. Each fault is first run with the RTL's assertions turned into covers: a kill
   there is the bench's own checks.
 - `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
-  empty HOME): `make lint` to `make coverage` passed in 34 min (14:53 to 15:27; formal 5 min, test 28 min), its `make mutants` step (120 faults, 4 at a time) still running when the work had to land, on this 8-core machine, while layout runs shared it.
+  empty HOME): passed in 52 min (3,132 s: lint and elab 1 min, formal 5, test 28, coverage 1, mutants 19 for 120 faults 4 at a time), on this 8-core machine, while layout runs shared it.
 - `make gls` (default set; netlist synthesized from the RTL of commit 001a13c, which is the RTL of
   `rtl/ribbon_trace.f` at this commit too, 9,791 cell instances): (a)
   `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
@@ -351,7 +349,7 @@ What was run for pw_pwm (figures from the `.ci/run` above unless another target 
   mid-period changes of the active copies, every output inactive in the first clock after i_kill:
   0 violations in every run (e.g. `pw_top_random_def_s1`: 0 in 7,612 gaps, 8,759 turn-ons and
   12,865 periods in up mode; 0 in 6,150, 6,546 and 9,714 in up-down mode).
-- `make mutants MUT_TABLES=tests/cases/pw_mutants.tsv` (run on commit cd41710, pw_pwm's RTL then but for the later statement split of pw_outstage, whose two rows follow their lines): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over the pw_ units but the package: 411 candidate lines); one of them (p17, the reset value of the active prescaler copy) survived at first and got a new check, a read of every register in the first clock after a reset.
+- `make mutants MUT_TABLES=tests/cases/pw_mutants.tsv` (and in the `.ci/run` above): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over the pw_ units but the package: 411 candidate lines); one of them (p17, the reset value of the active prescaler copy) survived at first and got a new check, a read of every register in the first clock after a reset.
 - `make pnr PNR_BLOCK=pw_pwm PNR_SET=default` (RTL at commit a833562, before two small logic
   changes: a compare of 0 is never high also on a counter loaded as 0 counting down, and the
   enable's write strobe skips the ERR decision): all 2,905 signal nets routed, no router DRC or
@@ -405,7 +403,7 @@ What was run for ot_trip (figures from the `.ci/run` above unless another target
   2 + F + 1 and pw_pwm's one clock from i_kill); pulses inside the turn-on windows never trip;
   cycle-by-cycle mode resumes switching in the next period once the enable is set again, latched
   mode only after a clear and the enable.
-- `make mutants MUT_TABLES=tests/cases/ot_mutants.tsv` (run on ot_trip's RTL of commit b104b36, the same but for cm_wb_regif's statement split): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over ot_channel, ot_blank, ot_latch, ot_regs and ot_trip: 286 candidate lines).
+- `make mutants MUT_TABLES=tests/cases/ot_mutants.tsv` (and in the `.ci/run` above): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over ot_channel, ot_blank, ot_latch, ot_regs and ot_trip: 286 candidate lines).
 - `make gls GLS_BLOCK=ot_trip` (default set; 1,377 cell instances): (a) `ot_top_random_def_s1` on
   the netlist: TEST PASSED, 22,633 checks; (b) Icarus from unknown values: o_trip, o_irq, ACK and
   ERR known from the last reset clock on, then reset values, the F = 2 latency, blanking, clears,
@@ -597,5 +595,5 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
 - drive_sys runs one seed with no reset in operation and no random round; o_sync_peak is wired but
   not selected as a trigger; ribbon_trace's i_trip is not wired to o_trip; trip clear and recovery
   are tested in tb/drive_loop only.
-- CI time: `make lint` to `make coverage` took 34 minutes in the `.ci/run` above, with two layout runs and mutant runs sharing the machine, and its mutant step about half an hour more on this 8-core machine, over the half-hour aim; on a 2-core machine the test and
+- CI time: the `.ci/run` above took 52 minutes on this 8-core machine, with layout and mutant runs sharing it for its first twenty minutes, over the half-hour aim; on a 2-core machine the test and
   mutant builds take longer still.
