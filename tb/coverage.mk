@@ -186,16 +186,16 @@ coverage: tools-coverage
 	  || { cat $(COV_DIR)/summary.txt; exit 1; }
 	@$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotate $(COV_DIR)/rtl.dat > $(COV_DIR)/annotate.log 2>&1 \
 	  || { cat $(COV_DIR)/annotate.log; exit 1; }
+	@# One pass over the RTL data: each point's fields, a tab, its count;
+	@# the list of points never hit and the per-file table both read it.
 	@tr '\001\002' '|=' < $(COV_DIR)/rtl.dat | \
-	  sed -nE "s/^C '(.*)' ([0-9]+)$$/\1\t\2/p" | awk -F'\t' '$$2 + 0 == 0 { print $$1 }' | \
-	  sed -E 's/^\|f=([^|]*)\|l=([0-9]+)\|n=[0-9]+\|t=([a-z]+)\|o=([^|]*).*/\1:\2 \3 \4/' \
-	  | sort -t: -k1,1 -k2,2n > $(COV_DIR)/uncovered.txt
+	  sed -nE "s/^C '(.*)' ([0-9]+)$$/\1\t\2/p" > $(COV_DIR)/points.txt
+	@sed -nE 's/^\|f=([^|]*)\|l=([0-9]+)\|n=[0-9]+\|t=([a-z]+)\|o=([^|]*).*\t0$$/\1:\2 \3 \4/p' \
+	  $(COV_DIR)/points.txt | sort -t: -k1,1 -k2,2n > $(COV_DIR)/uncovered.txt
 	@echo "coverage: RTL points never hit ($$(wc -l < $(COV_DIR)/uncovered.txt)), in $(COV_DIR)/uncovered.txt:"
 	@sed 's/^/  /' $(COV_DIR)/uncovered.txt
-	@tr '\001\002' '|=' < $(COV_DIR)/rtl.dat | \
-	  sed -nE "s/^C '(.*)' ([0-9]+)$$/\1|hits=\2/p" | \
-	  sed -E 's/^\|f=([^|]*)\|l=[0-9]+\|n=[0-9]+\|t=([a-z]+)\|.*\|hits=([0-9]+)$$/\1 \2 \3/' \
-	  > $(COV_DIR)/points_by_file.txt
+	@sed -E 's/^\|f=([^|]*)\|l=[0-9]+\|n=[0-9]+\|t=([a-z]+)\|.*\t([0-9]+)$$/\1 \2 \3/' \
+	  $(COV_DIR)/points.txt > $(COV_DIR)/points_by_file.txt
 	@awk '$$2 !~ /^(line|branch|toggle|expr)$$/ || $$3 !~ /^[0-9]+$$/ { \
 	    print "coverage: cannot read point " NR " of the per-file table: " $$0 > "/dev/stderr"; exit 1 }' \
 	  $(COV_DIR)/points_by_file.txt
