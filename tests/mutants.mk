@@ -1,6 +1,6 @@
 # Mutants: the one-line RTL faults of each block's table (tests/cases/
-# mutants.tsv for ribbon-trace, tests/cases/hb_mutants.tsv for hb_bridge),
-# each applied to a copy of the tree under $(BUILD)/mutants and run against
+# mutants.tsv for ribbon-trace, tests/cases/<prefix>_mutants.tsv for the
+# others, listed in MUT_TABLES), each applied to a copy of the tree under $(BUILD)/mutants and run against
 # the test that must catch it (tests/mutant_run.sh), first with the RTL's
 # own assertions left out (the bench alone), then with them. It fails on a
 # table that is not 30 faults, 15 in control and 15 in datapath; on a
