@@ -108,7 +108,10 @@ SIM_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 VFLAGS     := $(SIM_VFLAGS) --coverage-line --coverage-user --coverage-toggle --coverage-expr \
               tb/coverage_scope.vlt
 
-# One build rule per build folder, however many tests share it.
+# One build rule per build folder, however many tests share it. Once the
+# binary is linked, its precompiled headers (about 200 MB a build), objects
+# and archives are removed: a full run makes over a hundred builds (tests and
+# mutants), and the binary is all that a run needs.
 DEFINED_BUILDS :=
 define test_rules
 $(1)_BUILD ?= $(1)
@@ -134,6 +137,7 @@ $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRCS) $$(foreach f,$$($(
 	@echo "build: $$($(1)_BUILD)"
 	@$(VERILATOR) $$(BUILD_OPTS_$$($(1)_BUILD)) --Mdir $$(@D) -o V$$($(1)_TOP) \
 	  > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+	@rm -f $$(@D)/*.gch $$(@D)/*.o $$(@D)/*.a
 endif
 $(BUILD)/test/run/$(1)/result: $(BUILD)/test/bin/$$($(1)_BUILD)/V$$($(1)_TOP)
 	@mkdir -p $$(@D)
