@@ -108,6 +108,9 @@ make gls GLS_BLOCK=hb_bridge                  #   hb_bridge, pw_pwm, ot_trip, ud
   runs, is reported as `XFAIL` and does not fail the target). The test builds carry Verilator's
   line, branch, toggle, expression and user coverage, counted in the RTL only
   (`tb/coverage_scope.vlt`: the benches get no counters; the test plans' cover points stay).
+  Once a build's binary is linked, its precompiled headers (about 200 MB each), objects and
+  archives are removed, so that the hundred-odd test and mutant builds of a full run fit on a
+  small disk; `.ci/run` prints the free space before and after the run and the size of `build/`.
 - `coverage`: merges the coverage data of every test run with verilator_coverage, counts the line,
   branch, toggle (each bit of each signal, each way) and expression (each term) points of the files
   in `rtl/` (all blocks) after the exclusions of `tb/coverage_exclusions.txt` (each with its
