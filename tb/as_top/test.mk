@@ -57,3 +57,5 @@ $(eval $(call as_top_test,as_top_random_n,n,random,102,+rounds=40))
 $(eval $(call as_top_test,as_top_random_w,w,random,103,+rounds=30))
 $(eval $(call as_top_test,as_top_random_m,m,random,104,+rounds=40))
 
+# The block's mutant table (make mutants).
+MUT_TABLES += tests/cases/as_mutants.tsv
