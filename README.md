@@ -496,8 +496,13 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   at the three sets) and the cover runs `as_cover`: all PASS.
 - `make test`: unit benches of as_spi_master (every mode at DIV 0 to 255, CS times 0 and 255, the
   MISO delay table: delays up to the table's bound at its smallest DIV received right, one DIV
-  lower lost) and as_seq (clock by clock against a model of trigger, prescale, overrun, delay and
-  frame issue); the top-level bench (plain and pipelined SPI ADC models with per-channel values and
+  lower lost), as_seq (clock by clock against a model of trigger, prescale, overrun, delay and
+  frame issue), as_result (every SHIFT and WIDTH over frames of 8 to 32 bits, the result path's
+  clocks, the window compare, the limit flags and their clears, the double buffer at sequence
+  ends, plain and pipelined) and as_regs (behind cm_wb_regif: every register's reset value, RW
+  fields by byte lane, every unmapped offset ERR, the lock, the sticky flags, OVR_COUNT saturation,
+  the interrupt, random traffic; offsets and reset values typed from the specification, not taken
+  from as_pkg), each with resets in operation; the top-level bench (plain and pipelined SPI ADC models with per-channel values and
   a MISO delay knob, an SPI timing monitor, a trigger driver, the reference model of
   doc/as_adc_seq.rst compared every clock) at four sets, with resets in operation. TARGET lines:
   the first CS edge exactly 3 + DELAY clocks after 3,000 of 3,000 triggers from each source (1,000
@@ -514,17 +519,19 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   i_kill); the status of the three blocks and the bridge read back through the bridge as the
   specifications state; 51 of 51 host cycles recorded by ribbon_trace, none flagged at its default
   limits: TEST PASSED, 333 checks.
-- `make mutants`: `tests/cases/as_mutants.tsv`, 30 faults drawn (15 control, 15 datapath) but not
-  registered in make mutants: 16 of 30 run, all 16 killed by the bench alone (one after a new
-  partial-lane write check of SPI_TIME), 14 not run (Known issues).
-- `make gls GLS_BLOCK=as_adc_seq` (default set, 6,071 cell instances): (a) `as_top_random_d` on the netlist: every output matched the reference
-  model in all 201,945 clocks, but the run failed on a bench check that counted the clock before
-  the first reset edge (two chip selects low from the flops' start values); the bench now counts
-  from the model's first valid clock, and (a) was not run again; (b) Icarus from unknown values
-  (tb/gls/tb_gls_as_reset.sv), run by hand on the same netlist: outputs known from the last reset
-  clock on at their reset values, register reset values and ERR rules, the lock, an overrun, two
-  sequences with their frame timing, results, o_limit, interrupts and a reset in a frame: TEST
-  PASSED, 929 checks (Known issues).
+- `make mutants`: `tests/cases/as_mutants.tsv`, 30 faults (15 control, 15 datapath, drawn once with
+  shuf, seed 20261219, over the as_ units but the package: 545 candidate lines): all 30 killed by
+  the bench alone (one after a new partial-lane write check of SPI_TIME), 0 survived, 0 errors
+  (each row run with tests/mutant_run.sh as make mutants runs it; the whole table again in the
+  `.ci/run` of the Status section).
+- `make gls GLS_BLOCK=as_adc_seq` (default set; netlist of the RTL of commit 5e1e24b, which is the
+  RTL of `rtl/as_adc_seq.f` at this commit too; 5,916 cell instances): PASSED. (a)
+  `as_top_random_d` on the netlist: 201,945 clocks compared against the model, 692 frames timed,
+  124 results: TEST PASSED, 256,520 checks (netlist build 534 s, simulation 336 s on a loaded
+  machine); (b) Icarus from unknown values (tb/gls/tb_gls_as_reset.sv): outputs known from the
+  last reset clock on at their reset values, register reset values and ERR rules, the lock, an
+  overrun, two sequences with their frame timing, results, o_limit, interrupts and a reset in a
+  frame: TEST PASSED, 929 checks.
 - `make pnr PNR_BLOCK=as_adc_seq PNR_SET=default` (RTL of commit 4ff1ec9; since then two
   assertion fixes and one statement split): all 6,276 signal nets routed, no router DRC or antenna
   violation; slow setup +7.885 ns, hold +0.682 ns; fast setup +11.668 ns, hold +0.208 ns; 6,071
@@ -574,14 +581,11 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   is covered by the top-level bench and the ud_cmd proofs); the random rounds have no reset in
   operation; the read burst's CYC-low spacing between accesses is not checked. The largest-divisor
   test (`ud_top_short_dmax`, about 10 million clocks) has a 1800 s wall-clock guard.
-- as_adc_seq: the mutant table `tests/cases/as_mutants.tsv` is drawn but not registered in
-  `make mutants`: 16 of 30 run, all killed by the bench alone; 14 not run.
 - as_adc_seq: `make gls` (a) failed on a bench check (two chip selects counted in the clock before
   the first reset edge, from the flops' start values; every output matched the model in all
   201,945 clocks); the bench was fixed and (a) not run again; (b) passed by hand. `make pnr
   PNR_SET=max` not run to its end; the default-set layout is from commit 4ff1ec9 (since then two
-  assertion fixes and a statement split). No unit benches of as_result and as_regs (covered clock
-  by clock through the top-level bench). The `as_cover` cover task took about 250 s on a loaded
+  assertion fixes and a statement split). The `as_cover` cover task took about 250 s on a loaded
   machine, over the two-minute aim.
 - as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
   when consecutive entries use the same converter (the specification's rule).
