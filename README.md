@@ -353,14 +353,15 @@ What was run for pw_pwm (figures from the `.ci/run` above unless another target 
   0 violations in every run (e.g. `pw_top_random_def_s1`: 0 in 7,612 gaps, 8,759 turn-ons and
   12,865 periods in up mode; 0 in 6,150, 6,546 and 9,714 in up-down mode).
 - `make mutants MUT_TABLES=tests/cases/pw_mutants.tsv` (and in the `.ci/run` above): 30 faults (15 control, 15 datapath): 30 killed by the bench alone, 0 survived, 0 errors (drawn once with shuf, seed 20261219, over the pw_ units but the package: 411 candidate lines); one of them (p17, the reset value of the active prescaler copy) survived at first and got a new check, a read of every register in the first clock after a reset.
-- `make pnr PNR_BLOCK=pw_pwm PNR_SET=default` (RTL at commit a833562, before two small logic
-  changes: a compare of 0 is never high also on a counter loaded as 0 counting down, and the
-  enable's write strobe skips the ERR decision): all 2,905 signal nets routed, no router DRC or
-  antenna violation; slow setup +6.996 ns, hold +0.905 ns; fast setup +11.665 ns, hold +0.296 ns;
-  2,712 cells after synthesis, 3,554 placed (0.0240 mm2 on a 0.0615 mm2 die). 125 min on 2 cores
-  of a loaded machine. `make pnr PNR_BLOCK=pw_pwm PNR_SET=max` (CNT_W 16, DT_W 16): not finished: a run on
-  commit a848f1a was ended at global route and a second, on the RTL of this commit, was stopped to
-  free the machine (Known issues).
+- `make pnr PNR_BLOCK=pw_pwm PNR_SET=default` (RTL of commit 5e1e24b, which is the RTL of
+  `rtl/pw_pwm.f` at this commit too): PASSED: all 2,954 signal nets routed, no router DRC or
+  antenna violation; slow setup +7.949 ns, hold +0.930 ns; fast setup +11.645 ns, hold +0.306 ns;
+  2,754 cells after synthesis, 3,667 placed (0.0249 mm2 on a 0.0634 mm2 die). 43 min on 2 cores
+  of a loaded machine.
+- `make pnr PNR_BLOCK=pw_pwm PNR_SET=max` (CNT_W 16, DT_W 16; same RTL): PASSED: all 3,124 signal
+  nets routed, no router DRC or antenna violation; slow setup +7.643 ns, hold +0.928 ns; fast setup
+  +11.662 ns, hold +0.305 ns; 2,926 cells after synthesis, 3,869 placed (0.0266 mm2 on a 0.0682 mm2
+  die). 80 min on 2 cores of a loaded machine.
 - `make gls GLS_BLOCK=pw_pwm`: (default set; netlist of the RTL of commit ef85225, which is the RTL of
   `rtl/pw_pwm.f` at this commit too; 2,754 cell instances): (a) `pw_top_random_def_s1` on the
   netlist: TEST PASSED, 831,778 checks (779,833 clocks compared with the model, every TARGET line
@@ -589,10 +590,6 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   machine, over the two-minute aim.
 - as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
   when consecutive entries use the same converter (the specification's rule).
-- pw_pwm: the layouts are not of the final RTL: the default set passed at commit a833562,
-  before two small logic changes (a compare of 0 never high also on a counter loaded as 0 counting
-  down; the enable's write strobe skipping the ERR decision) and a statement split; the widest set
-  did not finish (ended at global route once, stopped once).
 - pw_pwm: the gate outputs reset to 0 with active-high polarity; a board whose gate driver is
   active low sees its gates on through reset until software writes the polarity (the
   specification's reset values; a reset-polarity parameter would be the remedy).
