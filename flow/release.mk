@@ -113,7 +113,10 @@ gls_as_adc_seq_DEF     = AS_GATE_LEVEL
 gls_as_adc_seq_SRCS    = $(filter-out tb/as_top/as_top_cover.sv,$(AS_TOP_SRCS))
 gls_as_adc_seq_RESET   = tb_gls_as_reset
 gls_as_adc_seq_OUT     = gls_as_adc_seq
-gls_ud_port_TEST       = ud_top_random_d139
+# ud_port: the burst target (a 256-word read and a WR_WORDS write back to
+# back, 1.5 million clocks); the random rounds' 4.9 million clocks ran past
+# the 3600 s guard on the netlist.
+gls_ud_port_TEST       = ud_top_burst
 gls_ud_port_DEF        = UD_GATE_LEVEL
 gls_ud_port_SRCS       = $(filter-out tb/ud_top/ud_top_cover.sv,$(UD_TOP_SRCS))
 gls_ud_port_RESET      = tb_gls_ud_reset
