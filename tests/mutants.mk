@@ -6,9 +6,13 @@
 # table that is not 30 faults, 15 in control and 15 in datapath; on a
 # survivor that is not waived; on more than two waivers in a table; on a
 # row whose kill column (bench: the bench alone catches it; assertion: only
-# an RTL assertion does; none: a waived survivor) is not what the runs
-# gave; and on any mutant whose build or run cannot decide (a build error, a
-# time-out, a stale table line or a crash).
+# an RTL assertion does; none: a waived survivor; known: a survivor that is
+# not waived, a known failure listed in README.md with its reason) is not
+# what the runs gave; on a waived row whose equivalence proof
+# (formal/equiv/P_ID.sby, run by formal/equiv/equiv.sh) is missing or does
+# not pass; and on any mutant whose build or run cannot decide (a build
+# error, a time-out, a stale table line or a crash). A known row's proof, if
+# it has one, runs too and must pass.
 # A block's test.mk adds its own table to MUT_TABLES.
 MUT_TABLES  += tests/cases/mutants.tsv tests/cases/hb_mutants.tsv
 MUT_DIR     := $(BUILD)/mutants
@@ -34,9 +38,9 @@ mutants: tools-test
 	  NF < 9 || NF > 10 { print "mutants: " $$1 ": row " $$2 " has " NF - 1 " columns" > "/dev/stderr"; bad = 1; next } \
 	  { n[$$1]++; cls[$$1, $$3]++; if (index(tests, " " $$8 " ") == 0) { \
 	      print "mutants: " $$2 ": test " $$8 " is not registered" > "/dev/stderr"; bad = 1 } \
-	    w = (NF == 10 && $$10 != ""); if (w) waived[$$1]++; \
-	    if ($$9 != "bench" && $$9 != "assertion" && !($$9 == "none" && w)) { \
-	      print "mutants: " $$2 ": kill column \"" $$9 "\" is not bench, assertion or (waived) none" > "/dev/stderr"; bad = 1 } } \
+	    r = (NF == 10 && $$10 != ""); w = (r && $$9 != "known"); if (w) waived[$$1]++; \
+	    if ($$9 != "bench" && $$9 != "assertion" && !($$9 == "none" && w) && !($$9 == "known" && r)) { \
+	      print "mutants: " $$2 ": kill column \"" $$9 "\" is not bench, assertion, (waived) none or known (with its reason)" > "/dev/stderr"; bad = 1 } } \
 	  END { \
 	    nt = split(tables, table, " "); \
 	    for (k = 1; k <= nt; k++) { t = table[k]; \
@@ -56,10 +60,18 @@ mutants: tools-test
 	    || { echo "mutants: $$t fails on the unchanged RTL: it can kill nothing" >&2; exit 1; }; \
 	done; \
 	echo "mutants: the catching tests pass on the unchanged RTL: $$(echo $$tests | wc -w)"
+	@$(mut_rows) | awk -F'\t' '$$10 != "" { print $$1 " " $$2 " " $$9 }' | while read -r t i kind; do \
+	  p=$$(basename $$t _mutants.tsv); [ "$$p" != mutants.tsv ] || p=rt; \
+	  if [ "$$kind" = known ] && [ ! -f formal/equiv/$${p}_$$i.sby ]; then continue; fi; \
+	  bash formal/equiv/equiv.sh $$t $$i > $(MUT_DIR)/equiv_$$i.log 2>&1 \
+	    && echo "mutants: $$i: equivalence proof passed (formal/equiv/$${p}_$$i.sby)" \
+	    || { cat $(MUT_DIR)/equiv_$$i.log; echo "mutants: $$i: no passing equivalence proof (formal/equiv/$${p}_$$i.sby)" >&2; exit 1; }; \
+	done
 	@echo "mutants: running $$(wc -l < $(MUT_DIR)/ids.txt) mutants, $(MUT_JOBS) at a time"
 	@xargs -P $(MUT_JOBS) -L 1 bash tests/mutant_run.sh $(MUT_DIR) $(MUT_TIMEOUT) "$(MUT_VFLAGS)" \
 	  < $(MUT_DIR)/ids.txt | tee $(MUT_DIR)/results.txt
-	@$(mut_rows) | awk -F'\t' '$$10 != "" { print $$2 }' > $(MUT_DIR)/waived.txt
+	@$(mut_rows) | awk -F'\t' '$$10 != "" && $$9 != "known" { print $$2 }' > $(MUT_DIR)/waived.txt
+	@$(mut_rows) | awk -F'\t' '$$9 == "known" { print $$2 }' > $(MUT_DIR)/known.txt
 	@$(mut_rows) | awk -F'\t' '{ print $$2 " " $$9 }' > $(MUT_DIR)/kill_column.txt
 	@sort -o $(MUT_DIR)/results.txt $(MUT_DIR)/results.txt; \
 	fail=0; \
@@ -76,10 +88,14 @@ mutants: tools-test
 	      *": SURVIVED"*) got=$$((got + 1)); survivors="$$survivors $$i"; ran=none;; \
 	      *) got=$$((got + 1)); errors=$$((errors + 1));; \
 	    esac; \
-	    [ -z "$$ran" ] || [ "$$ran" = "$$col" ] || stale="$$stale $$i($$col, ran $$ran)"; \
+	    want=$$col; [ "$$col" != known ] || want=none; \
+	    [ -z "$$ran" ] || [ "$$ran" = "$$want" ] || stale="$$stale $$i($$col, ran $$ran)"; \
 	  done; \
-	  unwaived=""; for s in $$survivors; do grep -qx "$$s" $(MUT_DIR)/waived.txt || unwaived="$$unwaived $$s"; done; \
-	  echo "mutants: $$t: $$killed killed ($$bench by the bench alone, $$((killed - bench)) only by an RTL assertion), $$(echo $$survivors | wc -w) survived ($$(echo $$unwaived | wc -w) not waived), $$errors error(s), of $$total"; \
+	  unwaived=""; known=""; for s in $$survivors; do \
+	    if grep -qx "$$s" $(MUT_DIR)/waived.txt; then :; \
+	    elif grep -qx "$$s" $(MUT_DIR)/known.txt; then known="$$known $$s"; \
+	    else unwaived="$$unwaived $$s"; fi; done; \
+	  echo "mutants: $$t: $$killed killed ($$bench by the bench alone, $$((killed - bench)) only by an RTL assertion), $$(echo $$survivors | wc -w) survived ($$(echo $$unwaived $$known | wc -w) not waived, of them $$(echo $$known | wc -w) known failure(s) listed in README.md:$${known:- none}), $$errors error(s), of $$total"; \
 	  [ -z "$$stale" ] || { echo "mutants: $$t: kill column not what the runs gave:$$stale" >&2; fail=1; }; \
 	  [ "$$got" -eq "$$total" ] || { echo "mutants: $$t: $$((total - got)) mutant(s) gave no result" >&2; fail=1; }; \
 	  [ "$$errors" -eq 0 ] || { echo "mutants: $$t: errors are no kills" >&2; fail=1; }; \

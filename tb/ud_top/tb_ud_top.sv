@@ -796,6 +796,68 @@ module tb_ud_top
     end
   endtask
 
+  // One random round: two frames back to back at a random bit time within
+  // 2 %, random commands, SEL, addresses, counts, faults and answers. span
+  // is the round's line time and that of its responses, in clocks (for a
+  // read of N words 4 N + 4 response bytes).
+  task automatic random_round(ref send_byte_t q[$], output longint unsigned span);
+    int unsigned rsp_bytes = 0;
+    int unsigned milli = CLK_DIV * (980 + $urandom_range(40));
+    set_waits($urandom_range(3) == 0 ? WB_TIMEOUT + 2 : $urandom_range(8), $urandom_range(10),
+              $urandom_range(4));
+    for (int k = 0; k < 2; k++) begin
+      byte_q_t f;
+      logic [31:0] w[$];
+      int unsigned kind = $urandom_range(9);
+      int unsigned fault = $urandom_range(11);
+      logic [31:0] a = rand_addr();
+      bit fixed = $urandom_range(5) == 0;
+      case (kind)
+        0: f = ping_frame();
+        1, 2, 3, 4:
+        f = read_frame(
+            rand_sel(),
+            fixed,
+            ($urandom_range(
+                7
+            ) == 0) ? $urandom_range(
+                1, 256
+            ) : $urandom_range(
+                1, 8
+            ),
+            a
+        );
+        default: begin
+          rand_words(w, $urandom_range(1, WR_WORDS));
+          f = write_frame(rand_sel(), fixed, a, w);
+        end
+      endcase
+      // Its response, as sent unhurt: ping 12 bytes, read 4 N + 4, write 4.
+      rsp_bytes += (kind == 0) ? 12 : ((kind <= 4) ? 4 * (int'(f[2]) + 1) + 4 : 4);
+      case (fault)
+        0: f[f.size()-1] ^= 8'(1 << $urandom_range(7));
+        1: f[0] = 8'h00;
+        2: if (f.size() > 2) f[1] ^= 8'h20;
+        default: ;
+      endcase
+      push_frame(q, f, milli);
+      if (fault == 3) q[$urandom_range(q.size()-1)].kind = SEND_FRAMING;
+      if (fault == 4) begin
+        send_byte_t brk = nb(8'h00);
+        brk.kind = SEND_BREAK;
+        brk.len  = 11 * CLK_DIV + $urandom_range(3 * CLK_DIV);
+        q.insert($urandom_range(q.size() - 1), brk);
+      end
+      if (fault == 5) begin
+        send_byte_t gl = nb(8'h00);
+        gl.kind = SEND_GLITCH;
+        gl.len  = $urandom_range(1, H - 2);
+        q.insert($urandom_range(q.size() - 1), gl);
+      end
+    end
+    span = FRAME_CLOCKS * longint'(q.size() + rsp_bytes);
+  endtask
+
   // Random rounds: two frames back to back at a random bit time within 2 %,
   // random commands, SEL, addresses, counts, faults and answers.
   task automatic t_random();
@@ -803,60 +865,135 @@ module tb_ud_top
     void'($value$plusargs("rounds=%d", rounds));
     for (int r = 0; r < int'(rounds); r++) begin
       send_byte_t q[$];
-      int unsigned milli = CLK_DIV * (980 + $urandom_range(40));
-      set_waits($urandom_range(3) == 0 ? WB_TIMEOUT + 2 : $urandom_range(8), $urandom_range(10),
-                $urandom_range(4));
-      for (int k = 0; k < 2; k++) begin
-        byte_q_t f;
-        logic [31:0] w[$];
-        int unsigned kind = $urandom_range(9);
-        int unsigned fault = $urandom_range(11);
-        logic [31:0] a = rand_addr();
-        bit fixed = $urandom_range(5) == 0;
-        case (kind)
-          0: f = ping_frame();
-          1, 2, 3, 4:
-          f = read_frame(
-              rand_sel(),
-              fixed,
-              ($urandom_range(
-                  7
-              ) == 0) ? $urandom_range(
-                  1, 256
-              ) : $urandom_range(
-                  1, 8
-              ),
-              a
-          );
-          default: begin
-            rand_words(w, $urandom_range(1, WR_WORDS));
-            f = write_frame(rand_sel(), fixed, a, w);
-          end
-        endcase
-        case (fault)
-          0: f[f.size()-1] ^= 8'(1 << $urandom_range(7));
-          1: f[0] = 8'h00;
-          2: if (f.size() > 2) f[1] ^= 8'h20;
-          default: ;
-        endcase
-        push_frame(q, f, milli);
-        if (fault == 3) q[$urandom_range(q.size()-1)].kind = SEND_FRAMING;
-        if (fault == 4) begin
-          send_byte_t brk = nb(8'h00);
-          brk.kind = SEND_BREAK;
-          brk.len  = 11 * CLK_DIV + $urandom_range(3 * CLK_DIV);
-          q.insert($urandom_range(q.size() - 1), brk);
-        end
-        if (fault == 5) begin
-          send_byte_t gl = nb(8'h00);
-          gl.kind = SEND_GLITCH;
-          gl.len  = $urandom_range(1, H - 2);
-          q.insert($urandom_range(q.size() - 1), gl);
-        end
-      end
+      longint unsigned span;
+      random_round(q, span);
       send_q(q);
       settle();
     end
+  endtask
+
+  // Reset in operation: the entries, accesses and response bytes up to the
+  // reset edge are checked as a prefix of what the engine model predicts
+  // for that stream (the port may have run only part of it: an access in
+  // flight at the reset edge has its request compared and is cut, a
+  // response may be cut short), then the engine model is reset with the
+  // port; the receiver model takes the reset clock by clock in its step.
+  int unsigned n_op_resets;
+  int unsigned n_pre_bytes;
+  int unsigned n_pre_access;
+
+  function automatic void check_before_reset(longint unsigned cut_clk);
+    byte_q_t exp;
+    int unsigned n_acc = mem.log_q.size();
+    cmd.prefix  = 1'b1;
+    cmd.cut     = 1'b0;
+    cmd.cut_clk = cut_clk;
+    cmd.acc_in  = mem.log_q;
+    mem.log_q.delete();
+    while (rxm.out_q.size() > 0) begin
+      entry_t e = rxm.out_q.pop_front();
+      if (n_entries >= lost_from && n_entries <= lost_to) begin
+        carry_ovr = 1'b1;
+      end else begin
+        if (carry_ovr) e.ovr = 1'b1;
+        carry_ovr = 1'b0;
+        if (!cmd.cut) cmd.feed(e);
+      end
+      n_entries++;
+    end
+    chk(cmd.acc_in.size() == 0, $sformatf(
+        "reset in operation at clock %0d: %0d of %0d access(es) before it that the model does not predict (first at %h, we=%b)",
+        cut_clk,
+        cmd.acc_in.size(),
+        n_acc,
+        cmd.acc_in.size() > 0 ? cmd.acc_in[0].adr : 30'h0,
+        cmd.acc_in.size() > 0 ? cmd.acc_in[0].we : 1'b0
+        ));
+    n_pre_access += n_acc - cmd.acc_in.size();
+    cmd.acc_in.delete();
+    while (cmd.err_q.size() > 0) fail(cmd.err_q.pop_front());
+    while (cmd.rsp_q.size() > 0) begin
+      byte_q_t r = cmd.rsp_q.pop_front();
+      foreach (r[i]) exp.push_back(r[i]);
+    end
+    cmd.rsp_due_q.delete();
+    cmd.run_crc_q.delete();
+    cmd.run_cyc_q.delete();
+    chk(line.recv_q.size() <= exp.size(), $sformatf(
+        "reset in operation at clock %0d: %0d byte(s) on o_tx before it, the model predicts %0d",
+        cut_clk,
+        line.recv_q.size(),
+        exp.size()
+        ));
+    foreach (line.recv_q[i]) begin
+      if (i < exp.size()) begin
+        n_pre_bytes++;
+        chk(line.recv_q[i].data == exp[i] && line.recv_q[i].stop_ok, $sformatf(
+            "reset in operation at clock %0d: byte %0d on o_tx before it %h (stop %b), expected %h",
+            cut_clk,
+            i,
+            line.recv_q[i].data,
+            line.recv_q[i].stop_ok,
+            exp[i]
+            ));
+      end
+    end
+    line.recv_q.delete();
+    cmd.prefix = 1'b0;
+    cmd.cut = 1'b0;
+    cmd.reset();
+  endfunction
+
+  // A reset of n clocks from the next clock on, in step with the models.
+  task automatic reset_in_operation(input int unsigned n);
+    @(posedge clk);
+    #2 rst_n = 1'b0;
+    // A byte being received from o_tx is cut short by the reset.
+    line.check_en = 1'b0;
+    // The reset edge; mem.clk_count has counted it.
+    @(posedge clk);
+    #1 check_before_reset(mem.clk_count - 1);
+    n_op_resets++;
+    repeat (n - 1) @(posedge clk);
+    #1 rst_n = 1'b1;
+    clocks(2);
+    line.check_en = 1'b1;
+    line.recv_q.delete();
+  endtask
+
+  // Random rounds as t_random, and in two rounds of three a reset of 1 to 3
+  // clocks at a random clock of the round's line and response time: in a
+  // frame, an access, a response or the idle time after it. The bytes of
+  // the round sent on after the reset are a new stream for the models.
+  task automatic t_random_rst();
+    int unsigned rounds = 40;
+    void'($value$plusargs("rounds=%d", rounds));
+    n_op_resets  = 0;
+    n_pre_bytes  = 0;
+    n_pre_access = 0;
+    for (int r = 0; r < int'(rounds); r++) begin
+      send_byte_t q[$];
+      longint unsigned span;
+      random_round(q, span);
+      if ($urandom_range(2) != 0) begin
+        int unsigned at = $urandom_range(1, 32'(span));
+        int unsigned len = $urandom_range(1, 3);
+        fork
+          send_q(q);
+          begin
+            clocks(at);
+            reset_in_operation(len);
+          end
+        join
+      end else begin
+        send_q(q);
+      end
+      settle();
+    end
+    chk(n_op_resets > 0, "random rounds with resets: no reset made");
+    $display(
+        "random rounds with resets: %0d resets in operation, %0d response bytes and %0d accesses before them checked",
+        n_op_resets, n_pre_bytes, n_pre_access);
   endtask
 
   // The largest divisor, where a frame is 655,350 clocks: one short frame, a
@@ -899,6 +1036,7 @@ module tb_ud_top
         "overrun": t_overrun();
         "gap": t_gap();
         "random": t_random();
+        "random_rst": t_random_rst();
         "short": t_short();
         default: fail($sformatf("unknown test %s", run_list[k]));
       endcase

@@ -48,6 +48,11 @@ $(eval $(call ud_top_test,ud_top_burst,d139,burst,8))
 $(eval $(call ud_top_test,ud_top_random_d139,d139,random,101,+rounds=40))
 $(eval $(call ud_top_test,ud_top_random_d17,d17,random,102,+rounds=60))
 $(eval $(call ud_top_test,ud_top_random_min,min,random,103,+rounds=60))
+# The same rounds with resets in operation (reset for 1 to 3 clocks in two
+# rounds of three, the models reset in step), at the default divisor and
+# at an odd one.
+$(eval $(call ud_top_test,ud_top_random_rst_d139,d139,random_rst,104,+rounds=40))
+$(eval $(call ud_top_test,ud_top_random_rst_d17,d17,random_rst,105,+rounds=60))
 
 # Every directed case and the targets at the other divisors and the
 # narrowest set; the largest divisor runs one short write frame.
@@ -71,3 +76,6 @@ ud_sys_ARGS  := $(UD_TOP_ARGS)
 ud_sys_SEED  := 30
 ud_sys_FLIST := rtl/ud_port.f rtl/ribbon_trace.f
 ud_sys_POST  := $(UD_TOP_POST)
+
+# The block's mutant table (make mutants).
+MUT_TABLES += tests/cases/ud_mutants.tsv

@@ -270,13 +270,25 @@ package ud_top_pkg;
     longint unsigned        run_crc_q[$];
     longint unsigned        run_cyc_q[$];
     longint unsigned        due;
+    // Prefix mode, for the entries, accesses and bytes up to a reset in
+    // operation: the port made only the accesses before the reset, so a run
+    // whose next access is not in acc_in, or whose access was in flight at
+    // the reset edge (dropped then, in the clock before cut_clk), is cut
+    // there (cut set), its request still compared; the bench feeds nothing
+    // after a cut.
+    bit                     prefix;
+    bit                     cut;
+    longint unsigned        cut_clk;
 
     function new(int unsigned wr_words_p, int unsigned timeout_p);
       wr_words = wr_words_p;
-      timeout  = timeout_p;
+      timeout = timeout_p;
       n_checks = 0;
       n_frames = 0;
       n_access = 0;
+      prefix = 1'b0;
+      cut = 1'b0;
+      cut_clk = 0;
       foreach (n_status[i]) n_status[i] = 0;
       reset();
     endfunction
@@ -335,6 +347,11 @@ package ud_top_pkg;
       logic [7:0] result;
       rdata = '0;
       n_access++;
+      if (acc_in.size() == 0 && prefix) begin
+        // Not started before the reset.
+        cut = 1'b1;
+        return ST_TIMEOUT;
+      end
       if (acc_in.size() == 0) begin
         check(1'b0, $sformatf(
               "access %s adr=%h sel=%b dat=%h expected, none made",
@@ -366,6 +383,11 @@ package ud_top_pkg;
           exp.sel,
           exp.dat
           ));
+      if (prefix && got.result == ANS_NONE && got.end_clk + 1 == cut_clk) begin
+        // In flight at the reset edge: dropped with no answer.
+        cut = 1'b1;
+        return ST_TIMEOUT;
+      end
       if (got.plan.kind == ANS_NONE || got.plan.waits >= timeout) begin
         result = ST_TIMEOUT;
         clocks = timeout;
