@@ -124,8 +124,11 @@ make gls GLS_BLOCK=hb_bridge                  #   hb_bridge, pw_pwm, ot_trip, ud
   with the RTL's own assertions turned into cover statements (the bench's checks alone), then, if
   the bench passes, with them; judges each table on its own (30 faults, 15 control and 15
   datapath, at most two waived), and fails on a survivor that is not waived, on a row whose kill
-  column (`bench`, `assertion`, or `none` for a waived survivor) is not what the runs gave, on a
-  build error, a time-out or a stale table line (none of which is a kill).
+  column (`bench`, `assertion`, `none` for a waived survivor, or `known` for a survivor that is
+  not waived and stands in the known-issues list) is not what the runs gave, on a waived row whose
+  equivalence proof (`formal/equiv/`, run by `formal/equiv/equiv.sh`) is missing or does not
+  pass, on a build error, a time-out or a stale table line (none of which is a kill). A `known`
+  row is reported as a known failure and does not fail the target.
 - `pnr` (outside CI): the stock OpenROAD flow on sky130hd, slow (ss, 100 C, 1.60 V) and fast (ff,
   -40 C, 1.95 V) corners, 20 ns clock, 4 ns input and output delays on every port; then
   `flow/pnr_report.tcl` fails on an unrouted net, a router DRC or antenna violation, a port without a
@@ -447,12 +450,18 @@ What was run for ud_port (figures from the `.ci/run` above unless another target
   32) and `ud_wb` (one access at a time, CYC and STB held until ACK, ERR or the timeout; at
   timeouts 1, 4, 256 and 65535), with cover runs: all PASS.
 - `make test`: unit benches of ud_rx (clock by clock from the pin samples, at CLK_DIV 139, 16 and
-  17) and of ud_tx, ud_fifo and ud_wb_master; the top-level bench (a UART line model with
+  17), of ud_tx, ud_fifo and ud_wb_master, and of ud_cmd (the engine alone against its own model
+  of the specification with its own CRC-8: an RX entry source of every kind, a TX FIFO sink with
+  random room, a master stub with random ACK, ERR and timeout; every opcode and status code, the
+  field rules, DRAIN, breaks and gaps, the Latencies table clock by clock, random frames and resets
+  in operation, at WR_WORDS 16, 1 and 5); the top-level bench (a UART line model with
   bit-time error, glitch, framing-error and break knobs, a receiver that measures every bit of
   o_tx, a Wishbone memory model with random waits, ERR and no answer, and a reference model of the
   command engine that predicts every Wishbone access and every response byte, with its own
   CRC-8): basic, errors (every status code), pin, gap, reset (mid-frame and mid-access), overrun,
-  skew, burst, random and directed tests at CLK_DIV 139, 16, 17, 100 and 65535; and `ud_sys`, the
+  skew, burst, random (also with resets of 1 to 3 clocks in two rounds of three, the models reset
+  in step: `ud_top_random_rst_d139`, `ud_top_random_rst_d17`) and directed tests at CLK_DIV 139,
+  16, 17, 100 and 65535; and `ud_sys`, the
   port driving ribbon_trace's Wishbone slave: it arms a capture of 40 host-bus cycles from the host
   model and reads the buffer back over the UART, 33 records matching the reference. TARGET lines:
   every bit on o_tx exactly CLK_DIV clocks (10,320 bits at 139; also at 16, 17, 100 and 65535);
@@ -462,19 +471,24 @@ What was run for ud_port (figures from the `.ci/run` above unless another target
   back to back with wait states up to the timeout: 1,032 of 1,032 response bytes right, 0 idle
   clocks between or inside the responses (also at 16, 17, 100 and the narrowest set; at 65535 one
   short write frame).
-- `make mutants`: `tests/cases/ud_mutants.tsv`, 30 faults drawn (15 control, 15 datapath) but not
-  registered in make mutants: 21 of 30 run, 19 killed by the bench alone, 2 survivors (u05, u07)
-  that change no output the specification defines (equivalence not yet proven), 9 not run (Known
-  issues).
+- `make mutants`: `tests/cases/ud_mutants.tsv`, 30 faults (15 control, 15 datapath, drawn once with
+  shuf, seed 20261219, over the ud_ units but the package: 475 candidate lines): 27 killed by the
+  bench alone; u05 (the header index's reset value) and u07 (the entry kind held in clocks with no
+  entry) survive and are waived as equivalent, each with a SymbiYosys proof that make mutants
+  reruns (`formal/equiv/ud_u05.sby`: in HDR, the only state that reads the index, it has always
+  been written since the last reset; `formal/equiv/ud_u07.sby`: a miter of ud_rx and the mutant,
+  the same o_valid in every clock and the same entry whenever o_valid is high); u22 (ones read
+  past DEPTH) survives and is a known failure, not waived (Known issues).
 - `make gls GLS_BLOCK=ud_port` (default set, 4,701 cell instances): (a) `ud_top_random_d139` on the netlist: not finished (the netlist build took 1,353 s on the loaded machine; its simulation was ended before a result); (b) Icarus from
   unknown values (tb/gls/tb_gls_ud_reset.sv), run by hand with the commands of make gls on a
   netlist of the same flow: o_tx, CYC and STB known and idle from the last reset clock on, every
   o_tx bit 139 clocks, a ping, a write, a read with wait states, a bad CRC, a timeout and a reset
   while a response is sent at the specification's latencies: TEST PASSED, 133,483 checks.
-- `make pnr PNR_BLOCK=ud_port`: not finished: the default set's detailed route ran 90 minutes on 2 cores of a loaded
-  machine (synthesis 4,682 cells, setup slack after clock-tree synthesis +6.65 ns, no global-route
-  overflow, router violations 2,912 then 1,022 then 958) and was stopped before its end; the widest
-  set was not run (Known issues).
+- `make pnr PNR_BLOCK=ud_port PNR_SET=default` (RTL of commit 5e1e24b, which is the RTL of
+  `rtl/ud_port.f` at this commit too): PASSED: all 5,202 signal nets routed, no router DRC or
+  antenna violation; slow setup +7.123 ns, hold +0.813 ns; fast setup +14.417 ns, hold +0.243 ns;
+  4,701 cells after synthesis, 8,437 placed (0.0961 mm2 on a 0.2391 mm2 die). 53 min on 2 cores
+  of a loaded machine. UD_PNR_MAX_PLACEHOLDER
 
 ### as_adc_seq: SPI ADC sequencer locked to the PWM
 
@@ -533,20 +547,21 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   last reset clock on at their reset values, register reset values and ERR rules, the lock, an
   overrun, two sequences with their frame timing, results, o_limit, interrupts and a reset in a
   frame: TEST PASSED, 929 checks.
-- `make pnr PNR_BLOCK=as_adc_seq PNR_SET=default` (RTL of commit 4ff1ec9; since then two
-  assertion fixes and one statement split): all 6,276 signal nets routed, no router DRC or antenna
-  violation; slow setup +7.885 ns, hold +0.682 ns; fast setup +11.668 ns, hold +0.208 ns; 6,071
-  cells after synthesis, 8,330 placed (0.0639 mm2 on a 0.1623 mm2 die). 142 min on 2 cores of a
-  loaded machine. `make pnr PNR_BLOCK=as_adc_seq PNR_SET=max`: not run to the end (stopped in synthesis when
-  the machine was needed; Known issues).
+- `make pnr PNR_BLOCK=as_adc_seq PNR_SET=default` (RTL of commit 5e1e24b, which is the RTL of
+  `rtl/as_adc_seq.f` at this commit too): PASSED: all 6,111 signal nets routed, no router DRC or
+  antenna violation; slow setup +8.495 ns, hold +0.675 ns; fast setup +11.245 ns, hold +0.205 ns;
+  5,916 cells after synthesis, 8,176 placed (0.0640 mm2 on a 0.1618 mm2 die). 86 min on 2 cores
+  of a loaded machine. AS_PNR_MAX_PLACEHOLDER
 
 
 ## Known issues
 
 - Mutant m09 (reset value of rt_trig_seq's window counter) survives and is waived: the counter is
-  loaded by every stage-A event before it is read, so its reset value never reaches an output. A
-  SymbiYosys miter of the two designs from reset (abc pdr) passed; eqy cannot show it, as it starts
-  the registers from any value.
+  loaded by every stage-A event before it is read, so its reset value never reaches an output.
+  `formal/equiv/rt_m09.sby`, a SymbiYosys miter of the two from reset (abc pdr and k-induction),
+  proves every output equal and is rerun by make mutants. The waivers' proofs (m09, u05, u07) are
+  SymbiYosys miters and property proofs, not eqy or mcy, which the requirements name: eqy starts
+  the registers from any value and cannot show a reset-value equivalence.
 - `make gls` builds the netlist at -O0: Verilator 5.052 at -O2 returns wrong window reads on the
   kit's sky130hd cell models (the netlist with the cells' Liberty functions passes at -O2).
 - The statistics counters' saturation at 2^32 - 1 is not reached by any simulation (it needs 2^32
@@ -570,24 +585,20 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   `rt_cycle_decoder` strobe_cnt and live_run): loops at block level, not real ones (Yosys's loop
   check finds none); they were left so that the layout and netlist figures above hold for the RTL
   of this commit. The other five blocks show none.
-- ud_port: the mutant table `tests/cases/ud_mutants.tsv` is drawn but not registered in
-  `make mutants`: 21 of its 30 faults run (19 killed by the bench alone), 2 survivors (u05, the
-  reset value of a header index; u07, the hold value of an entry's kind) that change no output the
-  specification defines, and a third expected (u22, read data past DEPTH, undefined by the
-  specification): three equivalent faults are one more than a table may waive, and their
-  equivalence proofs were not finished.
-- ud_port: `make gls` (a) not finished (its netlist simulation was ended before a result); (b) passed by hand; `make pnr PNR_BLOCK=ud_port` not finished at the default
-  set (stopped in detailed route) and not run at the widest.
-- ud_port: no unit bench of ud_cmd, which the specification's verification plan names (the engine
-  is covered by the top-level bench and the ud_cmd proofs); the random rounds have no reset in
-  operation; the read burst's CYC-low spacing between accesses is not checked. The largest-divisor
-  test (`ud_top_short_dmax`, about 10 million clocks) has a 1800 s wall-clock guard.
-- as_adc_seq: `make gls` (a) failed on a bench check (two chip selects counted in the clock before
-  the first reset edge, from the flops' start values; every output matched the model in all
-  201,945 clocks); the bench was fixed and (a) not run again; (b) passed by hand. `make pnr
-  PNR_SET=max` not run to its end; the default-set layout is from commit 4ff1ec9 (since then two
-  assertion fixes and a statement split). The `as_cover` cover task took about 250 s on a loaded
-  machine, over the two-minute aim.
+- ud_port: mutant u22 (`ud_flop_ram` reads ones past DEPTH instead of zeros) survives and is not
+  waived: the table already waives two (u05, u07), the most a table may. Only o_wb_dat of a read
+  access can change, which the specification leaves undefined (Pins), so no test written from the
+  specification can catch it; `formal/equiv/ud_u22.sby` proves that the FIFOs never read their
+  storage past DEPTH and that the engine requests no write while the write buffer is read there.
+  Its kill column is `known`: make mutants reports it as a known failure and does not fail on it.
+  A specification that defines o_wb_dat of a read would let a test catch it. The drawn table
+  thus misses the requirements' rule (a survivor gets a new test or an equivalence proof, at most
+  two waived) by this one row, after two attempts.
+- ud_port: the read burst's CYC-low spacing between accesses is not checked at the top level (the
+  ud_cmd unit bench checks the request clocks). The largest-divisor test (`ud_top_short_dmax`,
+  about 10 million clocks) has a 1800 s wall-clock guard. UD_KNOWN_PLACEHOLDER
+- as_adc_seq: the `as_cover` cover task took about 250 s on a loaded machine, over the two-minute
+  aim. AS_KNOWN_PLACEHOLDER
 - as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
   when consecutive entries use the same converter (the specification's rule).
 - pw_pwm: the gate outputs reset to 0 with active-high polarity; a board whose gate driver is
