@@ -70,7 +70,7 @@ lint: tools-lint
 	  echo "lint: slang ($(b), $(p))"; \
 	  $(SLANG) -q --error-limit=0 -Wextra -f rtl/$(b).f --top $(b) $(call block_g,$(b),$(p),-G); ))
 	@echo "lint: verible format check"
-	@$(VERIBLE_FORMAT) --verify --inplace $(ALL_RTL_SRCS) $(TB_SRCS) $(wildcard formal/*.sv) >/dev/null
+	@$(VERIBLE_FORMAT) --verify --inplace $(ALL_RTL_SRCS) $(TB_SRCS) $(wildcard formal/*.sv formal/equiv/*.sv) >/dev/null
 	@echo "lint: passed"
 
 # ---------------------------------------------------------------- elab
