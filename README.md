@@ -551,7 +551,11 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   `rtl/as_adc_seq.f` at this commit too): PASSED: all 6,111 signal nets routed, no router DRC or
   antenna violation; slow setup +8.495 ns, hold +0.675 ns; fast setup +11.245 ns, hold +0.205 ns;
   5,916 cells after synthesis, 8,176 placed (0.0640 mm2 on a 0.1618 mm2 die). 86 min on 2 cores
-  of a loaded machine. AS_PNR_MAX_PLACEHOLDER
+  of a loaded machine.
+- `make pnr PNR_BLOCK=as_adc_seq PNR_SET=max` (SEQ_N 16, CS_N 4; same RTL): PASSED: all 10,132
+  signal nets routed, no router DRC or antenna violation; slow setup +6.287 ns, hold +0.875 ns;
+  fast setup +11.652 ns, hold +0.242 ns; 9,986 cells after synthesis, 13,713 placed (0.1061 mm2
+  on a 0.2708 mm2 die). 125 min on 2 cores of a loaded machine.
 
 
 ## Known issues
@@ -598,7 +602,7 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   ud_cmd unit bench checks the request clocks). The largest-divisor test (`ud_top_short_dmax`,
   about 10 million clocks) has a 1800 s wall-clock guard. UD_KNOWN_PLACEHOLDER
 - as_adc_seq: the `as_cover` cover task took about 250 s on a loaded machine, over the two-minute
-  aim. AS_KNOWN_PLACEHOLDER
+  aim.
 - as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
   when consecutive entries use the same converter (the specification's rule).
 - pw_pwm: the gate outputs reset to 0 with active-high polarity; a board whose gate driver is
