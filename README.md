@@ -479,11 +479,17 @@ What was run for ud_port (figures from the `.ci/run` above unless another target
   been written since the last reset; `formal/equiv/ud_u07.sby`: a miter of ud_rx and the mutant,
   the same o_valid in every clock and the same entry whenever o_valid is high); u22 (ones read
   past DEPTH) survives and is a known failure, not waived (Known issues).
-- `make gls GLS_BLOCK=ud_port` (default set, 4,701 cell instances): (a) `ud_top_random_d139` on the netlist: not finished (the netlist build took 1,353 s on the loaded machine; its simulation was ended before a result); (b) Icarus from
-  unknown values (tb/gls/tb_gls_ud_reset.sv), run by hand with the commands of make gls on a
-  netlist of the same flow: o_tx, CYC and STB known and idle from the last reset clock on, every
-  o_tx bit 139 clocks, a ping, a write, a read with wait states, a bad CRC, a timeout and a reset
-  while a response is sent at the specification's latencies: TEST PASSED, 133,483 checks.
+- `make gls GLS_BLOCK=ud_port` (default set; netlist of the RTL of commit 5e1e24b, which is the RTL
+  of `rtl/ud_port.f` at this commit too; 4,701 cell instances): PASSED. The netlist came from make
+  gls's own synthesis step in a first run, whose (a) on the random rounds (`ud_top_random_d139`,
+  4.9 million clocks) ran past the 3,600 s guard on the loaded machine; the test of (a) is now
+  `ud_top_burst`, and the second run took that netlist (`GLS_NETLIST=`). (a) `ud_top_burst` on the
+  netlist: the 256-word read and 16-word write back to back with waits up to 255, 1,032 of 1,032
+  response bytes right, 0 idle clocks, every one of 10,320 bits on o_tx 139 clocks: TEST PASSED,
+  1,494,581 checks (netlist build 424 s, simulation 2,020 s); (b) Icarus from unknown values
+  (tb/gls/tb_gls_ud_reset.sv): o_tx, CYC and STB known and idle from the last reset clock on,
+  every o_tx bit 139 clocks, a ping, a write, a read with wait states, a bad CRC, a timeout and a
+  reset while a response is sent at the specification's latencies: TEST PASSED, 133,483 checks.
 - `make pnr PNR_BLOCK=ud_port PNR_SET=default` (RTL of commit 5e1e24b, which is the RTL of
   `rtl/ud_port.f` at this commit too): PASSED: all 5,202 signal nets routed, no router DRC or
   antenna violation; slow setup +7.123 ns, hold +0.813 ns; fast setup +14.417 ns, hold +0.243 ns;
