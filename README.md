@@ -494,7 +494,12 @@ What was run for ud_port (figures from the `.ci/run` above unless another target
   `rtl/ud_port.f` at this commit too): PASSED: all 5,202 signal nets routed, no router DRC or
   antenna violation; slow setup +7.123 ns, hold +0.813 ns; fast setup +14.417 ns, hold +0.243 ns;
   4,701 cells after synthesis, 8,437 placed (0.0961 mm2 on a 0.2391 mm2 die). 53 min on 2 cores
-  of a loaded machine. UD_PNR_MAX_PLACEHOLDER
+  of a loaded machine.
+- `make pnr PNR_BLOCK=ud_port PNR_SET=max` (CLK_DIV 65535, WR_WORDS 32, RX_DEPTH 256, TX_DEPTH 64,
+  WB_TIMEOUT 65535, GAP_BITS 65535; same RTL): PASSED: all 10,155 signal nets routed, no router DRC
+  or antenna violation; slow setup +5.010 ns, hold +0.843 ns; fast setup +14.739 ns, hold +0.245
+  ns; 9,173 cells after synthesis, 17,441 placed (0.2149 mm2 on a 0.5363 mm2 die). 84 min on 2
+  cores of a loaded machine.
 
 ### as_adc_seq: SPI ADC sequencer locked to the PWM
 
@@ -606,7 +611,7 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   two waived) by this one row, after two attempts.
 - ud_port: the read burst's CYC-low spacing between accesses is not checked at the top level (the
   ud_cmd unit bench checks the request clocks). The largest-divisor test (`ud_top_short_dmax`,
-  about 10 million clocks) has a 1800 s wall-clock guard. UD_KNOWN_PLACEHOLDER
+  about 10 million clocks) has a 1800 s wall-clock guard.
 - as_adc_seq: the `as_cover` cover task took about 250 s on a loaded machine, over the two-minute
   aim.
 - as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
