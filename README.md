@@ -163,8 +163,8 @@ exact pre-trigger count and the post-trigger stop count, the flop buffer, and th
 the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
-`make mutants` ran in one `.ci/run` in a clean clone of commit 0a163bd with CI=true and an empty
-HOME; its mutant builds were then at C++ -O1, since changed to -O0 for build time):
+`make mutants` ran in one `.ci/run` in a clean clone of commit 5838e1d with CI=true and an empty
+HOME; the commits after it change README.md only):
 
 - `make lint`: clean for all six blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, all six blocks, three sets each.
@@ -179,7 +179,7 @@ HOME; its mutant builds were then at C++ -O1, since changed to -O0 for build tim
   slave; the statistics (one per counted record, saturating at 2^32 - 1 without wrapping, cleared on
   ARM; `regs_stats`). hb_bridge: its four properties at four parameter sets with i_wb_timeout free
   (section below).
-- `make test`: 286 (145 of ribbon-trace, 48 of hb_bridge with its system test, 20 of pw_pwm, 25 of ot_trip, 24 of ud_port with its system test, 22 of as_adc_seq, and drive_loop and drive_sys) tests, all pass, none a known failure (per block in its section). The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
+- `make test`: 306 (145 of ribbon-trace, 48 of hb_bridge with its system test, 20 of pw_pwm, 25 of ot_trip, 35 of ud_port with its system test, 31 of as_adc_seq, and drive_loop and drive_sys) tests, all pass, none a known failure (per block in its section). The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
   DATA_W 8, 16 and 32 (nine builds), each with sequence mode off, sequence mode on, and the
   post-trigger stop count on (513 lines):
   - no record lost with back-to-back nominal cycles: `lost=0` on all 27 runs;
@@ -200,7 +200,7 @@ HOME; its mutant builds were then at C++ -O1, since changed to -O0 for build tim
 - `make coverage`: over the files of `rtl/` (all blocks), after the exclusions of
   `tb/coverage_exclusions.txt` (the packages, the assertion-only sections, case defaults no state
   reaches, the delta and mark fields a cycle record carries as 0 before the stamper, each with its
-  reason): 100.0 % of line points (411 of 411), 99.8 % of branches (519 of 520), 98.1 % of toggle points (42,554 of 43,358) and 99.1 % of expression terms (1,452 of 1,465). Per block (line, branch, toggle, expression): ribbon_trace 100.0 / 99.2 / 99.8 / 97.2 %, hb_bridge 100 / 100 / 99.2 / 100 %, pw_pwm 100 / 100 / 98.7 / 100 %, ot_trip 100 / 100 / 93.2 / 100 % (ot_regs 86.4 % of toggles: constant-zero bits of its read images), ud_port 100 / 100 / 99.5 / 100 %, as_adc_seq 100 / 100 / 97.4 / 100 %. Never hit in
+  reason): 100.0 % of line points (411 of 411), 99.8 % of branches (519 of 520), 98.3 % of toggle points (42,614 of 43,358) and 99.1 % of expression terms (1,453 of 1,466). Per block (line, branch, toggle, expression): ribbon_trace 100.0 / 99.2 / 99.8 / 97.2 %, hb_bridge 100 / 100 / 99.2 / 100 %, pw_pwm 100 / 100 / 98.7 / 100 %, ot_trip 100 / 100 / 93.2 / 100 % (ot_regs 86.4 % of toggles: constant-zero bits of its read images), ud_port 100 / 100 / 99.5 / 100 %, as_adc_seq 100 / 100 / 97.8 / 100 %. Never hit in
   ribbon-trace and hb_bridge: constant bits inside live signals (the high bits of hb_host's byte
   address, rt_regs' word-aligned byte address bits, zero-extension bits), the timestamp bits above
   16 at TS_W 17 to 24 (2^16 to 2^23 idle clocks), the lane-mismatch terms of the DATA_W 8 builds,
@@ -208,12 +208,17 @@ HOME; its mutant builds were then at C++ -O1, since changed to -O0 for build tim
   The toggle figure counts a register's random start value and its reset as a toggle each way
   (Known issues); measured by hand from an all-zero start, ribbon-trace and hb_bridge give 97.9 %
   of toggles. Cover points: every bin of every block's cover file hit: rt_top_cover 99 of 99, hb_top_cover 58 of 58, pw_top_cover 64 of 64, ot_top_cover 108 of 108, ud_top_cover 69 of 69, as_top_cover 69 of 69.
-- `make mutants`: ribbon-trace's 30 faults (`tests/cases/mutants.tsv`, 15 control, 15 datapath,
-  drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by the bench alone (the test with the RTL's assertions turned into covers), 1 survivor waived as equivalent (m09, Known issues), 0 errors; hb_bridge's 30 (section
-  below): 30 killed by the bench alone, 0 errors. Each fault is first run with the RTL's assertions turned into covers: a kill
+- `make mutants`: 180 faults in six tables, 4 at a time. ribbon-trace's 30 (`tests/cases/mutants.tsv`, 15 control, 15 datapath,
+  drawn once with shuf, seed 20261219, on the release-2 RTL): 29 killed by the bench alone (the test with the RTL's assertions turned into covers), 1 survivor waived as equivalent (m09, its proof rerun and passing; Known issues), 0 errors; hb_bridge's, pw_pwm's, ot_trip's and as_adc_seq's 30 each (sections
+  below): 30 killed by the bench alone, 0 errors; ud_port's 30: 27 killed by the bench alone, u05
+  and u07 waived as equivalent (their proofs rerun and passing), u22 a known failure (Known
+  issues), 0 errors. Each fault is first run with the RTL's assertions turned into covers: a kill
   there is the bench's own checks.
 - `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
-  empty HOME): passed in 52 min (3,132 s: lint and elab 1 min, formal 5, test 28, coverage 1, mutants 19 for 120 faults 4 at a time), on this 8-core machine, while layout runs shared it.
+  empty HOME): passed in 73 min (4,354 s: lint and elab 1 min, formal 5, test 41, coverage 1,
+  mutants 26 for 180 faults 4 at a time), on this 8-core machine while a layout run (2 cores) and,
+  for its first half hour, a netlist simulation shared it. `build/` held 2.1 GB at the end (each
+  build keeps its binary only).
 - `make gls` (default set; netlist synthesized from the RTL of commit 001a13c, which is the RTL of
   `rtl/ribbon_trace.f` at this commit too, 9,791 cell instances): (a)
   `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
@@ -612,8 +617,6 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
 - ud_port: the read burst's CYC-low spacing between accesses is not checked at the top level (the
   ud_cmd unit bench checks the request clocks). The largest-divisor test (`ud_top_short_dmax`,
   about 10 million clocks) has a 1800 s wall-clock guard.
-- as_adc_seq: the `as_cover` cover task took about 250 s on a loaded machine, over the two-minute
-  aim.
 - as_adc_seq: in pipelined mode the result goes to the entry before it, which pairs correctly only
   when consecutive entries use the same converter (the specification's rule).
 - pw_pwm: the gate outputs reset to 0 with active-high polarity; a board whose gate driver is
@@ -625,5 +628,5 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
 - drive_sys runs one seed with no reset in operation and no random round; o_sync_peak is wired but
   not selected as a trigger; ribbon_trace's i_trip is not wired to o_trip; trip clear and recovery
   are tested in tb/drive_loop only.
-- CI time: the `.ci/run` above took 52 minutes on this 8-core machine, with layout and mutant runs sharing it for its first twenty minutes, over the half-hour aim; on a 2-core machine the test and
+- CI time: the `.ci/run` above took 73 minutes on this 8-core machine, with a layout run sharing it, over the half-hour aim; on a 2-core machine the test and
   mutant builds take longer still.
