@@ -26,18 +26,11 @@ mkdir -p "$dir"
 cp -r Makefile rtl tb tests formal flow "$dir"/
 
 # The fault: the text OLD, found exactly once on LINE of the unit, becomes NEW.
+# shellcheck source=tests/mutant_fault.sh
+source "$(dirname "$0")/mutant_fault.sh"
 file=$dir/rtl/$unit
-[ -f "$file" ] || report "ERROR stale table: no file rtl/$unit"
-text=$(sed -n "${line}p" "$file")
-case "$text" in
-  *"$old"*"$old"*) report "ERROR stale table: '$old' more than once on rtl/$unit:$line" ;;
-  *"$old"*) ;;
-  *) report "ERROR stale table: '$old' not on rtl/$unit:$line" ;;
-esac
-MUTANT_LINE=${text/"$old"/"$new"} awk -v n="$line" \
-  'FNR == n { print ENVIRON["MUTANT_LINE"]; next } { print }' "$file" >"$file.new"
+msg=$(cd "$dir" && mutant_fault "rtl/$unit" "rtl/$unit.new" "$line" "$old" "$new") || report "ERROR $msg"
 mv "$file.new" "$file"
-if cmp -s "$file" "rtl/$unit"; then report "ERROR the fault changes nothing"; fi
 
 # Runs the test in the copy with build folder $1; sets verdict to PASS, FAIL
 # (and how) or an ERROR text.

@@ -5,8 +5,8 @@
 # from the repository root, in build/formal_equiv/ID/. For a miter proof
 # (the .sby reads a file UNIT_mut.sv) it first writes
 # build/formal_equiv/ID/UNIT_mut.sv: rtl/UNIT with the table row's fault
-# applied exactly as tests/mutant_run.sh applies it (the old text, found once
-# on the row's line, becomes the new text) and the module renamed UNIT_mut,
+# applied by tests/mutant_fault.sh, the function tests/mutant_run.sh applies
+# it with, and the module renamed UNIT_mut,
 # so that the proof reads the mutant of the table and the unmutated unit side
 # by side. Prints PASS or FAIL per task; exits non-zero unless every task
 # passes (a missing proof, an undecided task or a crash is no pass).
@@ -30,15 +30,9 @@ mod=${unit%.sv}
 rm -rf "$out"
 mkdir -p "$out"
 if grep -q "${mod}_mut.sv" "$sby_file"; then
-  text=$(sed -n "${line}p" "rtl/$unit")
-  case "$text" in
-    *"$old"*"$old"*) echo "equiv: '$old' more than once on rtl/$unit:$line" >&2; exit 1 ;;
-    *"$old"*) ;;
-    *) echo "equiv: '$old' not on rtl/$unit:$line" >&2; exit 1 ;;
-  esac
-  MUTANT_LINE=${text/"$old"/"$new"} awk -v n="$line" \
-    'FNR == n { print ENVIRON["MUTANT_LINE"]; next } { print }' "rtl/$unit" >"$out/$unit"
-  if cmp -s "$out/$unit" "rtl/$unit"; then echo "equiv: the fault changes nothing" >&2; exit 1; fi
+  # shellcheck source=tests/mutant_fault.sh
+  source "$(dirname "$0")/../../tests/mutant_fault.sh"
+  msg=$(mutant_fault "rtl/$unit" "$out/$unit" "$line" "$old" "$new") || { echo "equiv: $msg" >&2; exit 1; }
   sed -E "s/^module ${mod}\b/module ${mod}_mut/" "$out/$unit" >"$out/${mod}_mut.sv"
   rm "$out/$unit"
   grep -q "^module ${mod}_mut" "$out/${mod}_mut.sv" || { echo "equiv: module $mod not renamed" >&2; exit 1; }
