@@ -255,10 +255,9 @@ module tb_ud_top
   // loss marking), then compare every response byte with o_tx.
   entry_t run_entries[$];
 
-  function automatic void model_run();
-    cmd.acc_in = mem.log_q;
-    mem.log_q.delete();
-    run_entries.delete();
+  // The receiver model's entries so far, with the test's loss marking, into
+  // the engine model (none once a reset in operation has cut its run).
+  function automatic void feed_entries();
     while (rxm.out_q.size() > 0) begin
       entry_t e = rxm.out_q.pop_front();
       run_entries.push_back(e);
@@ -267,10 +266,17 @@ module tb_ud_top
       end else begin
         if (carry_ovr) e.ovr = 1'b1;
         carry_ovr = 1'b0;
-        cmd.feed(e);
+        if (!cmd.cut) cmd.feed(e);
       end
       n_entries++;
     end
+  endfunction
+
+  function automatic void model_run();
+    cmd.acc_in = mem.log_q;
+    mem.log_q.delete();
+    run_entries.delete();
+    feed_entries();
     chk(cmd.acc_in.size() == 0, $sformatf(
         "%0d Wishbone access(es) made that the model does not predict (first at %h, we=%b)",
         cmd.acc_in.size(),
@@ -890,17 +896,7 @@ module tb_ud_top
     cmd.cut_clk = cut_clk;
     cmd.acc_in  = mem.log_q;
     mem.log_q.delete();
-    while (rxm.out_q.size() > 0) begin
-      entry_t e = rxm.out_q.pop_front();
-      if (n_entries >= lost_from && n_entries <= lost_to) begin
-        carry_ovr = 1'b1;
-      end else begin
-        if (carry_ovr) e.ovr = 1'b1;
-        carry_ovr = 1'b0;
-        if (!cmd.cut) cmd.feed(e);
-      end
-      n_entries++;
-    end
+    feed_entries();
     chk(cmd.acc_in.size() == 0, $sformatf(
         "reset in operation at clock %0d: %0d of %0d access(es) before it that the model does not predict (first at %h, we=%b)",
         cut_clk,
