@@ -164,7 +164,11 @@ the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
 `make mutants` ran in one `.ci/run` in a clean clone of commit 5838e1d with CI=true and an empty
-HOME; the commits after it change README.md only):
+HOME; after it, besides README.md, two commits moved a row's fault into one function for
+tests/mutant_run.sh and formal/equiv/equiv.sh and the ud_port bench's entry feed into one
+function, and were checked with `make lint`, the four equivalence proofs, seven ud_port tests
+(the same check counts) and `make mutants MUT_TABLES=tests/cases/ud_mutants.tsv` in a clean
+clone (the same 27 kills, the same three survivors), not with the whole `.ci/run`):
 
 - `make lint`: clean for all six blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, all six blocks, three sets each.
