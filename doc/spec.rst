@@ -199,11 +199,11 @@ Cycle framing
             │                            │ !cs & !strobe: close       │
           IDLE ── strobe (any cs) ───────┼───────────────────────► STROBE ◄──┐
             ▲                            │                           │   │    │ strobe: close this
-            │ !cs & !strobe              │                 !strobe & cs    │    │ cycle, open the next
+            │ !cs (any strobe)           │                 !strobe & cs    │    │ cycle, open the next
           RESYNC ◄──── timeout: close ───┼───────────────────────────┘   ▼    │
             ▲                            │                               HOLD ─┘
             │                            └──── !cs & !strobe: close ◄──── (also from STROBE)
-            └── (cs or strobe): stay
+            └── cs: stay
 
 The decoder has five states. In every state, a sample with chip select and
 every strobe inactive is an *idle sample*.
@@ -225,7 +225,7 @@ HOLD        no strobe, cs: T_hold += 1.
             strobe: close this cycle and open the next one in STROBE in the
             same sample (second strobe under a held chip select).
             idle sample: close, go IDLE.
-RESYNC      idle sample: go IDLE. Anything else: stay; nothing opens.
+RESYNC      cs inactive (any strobe): go IDLE. cs active: stay; nothing opens.
 =========== ======================================================================
 
 A cycle therefore opens when chip select goes active from IDLE or when a
@@ -233,10 +233,13 @@ strobe goes active from IDLE (with or without chip select), and closes at the
 first idle sample, at a ready timeout, or when a new strobe starts under a
 chip select still held after a strobe ended.
 
-RESYNC waits for chip select *and* the strobes to be inactive, not for chip
-select alone: after the timeout of a strobe without chip select, chip select
-is already inactive and waiting for it alone would open a spurious cycle on
-the strobe that is still active.
+RESYNC waits for chip select to go inactive, and for nothing else: the host
+that held chip select through the timeout has given the cycle up once it
+releases chip select. A strobe still active then opens a new cycle from IDLE
+by IDLE's rule, a strobe without chip select (NO_CS); with ready still off it
+times out again. After the timeout of a strobe without chip select, chip
+select is already inactive and RESYNC lasts one clock: a strobe without chip
+select held with ready off gives a TIMEOUT record every L_to + 2 clocks.
 
 After reset the decoder is in IDLE. A cycle in progress when reset is released
 is decoded from the first sample after reset, as if it opened there, with
@@ -253,6 +256,9 @@ Bounds:
   one chip select) loses no cycle.
 - The decoder is in IDLE in the clock after any idle sample: at most two
   clock edges after the pins show chip select and every strobe inactive.
+- In RESYNC, the decoder is in IDLE in the clock after a sample with chip
+  select inactive, whatever the strobes do: at most two clock edges after
+  the pins show chip select inactive.
 
 Phase counts
 ------------
@@ -330,7 +336,8 @@ including the current sample (0 on a sample that is not a wait strobe sample).
 The checker returns ``timeout = L_to != 0 and live_run > L_to``, combinationally,
 and the decoder closes the cycle in that sample. The descriptor then has
 wait_run = L_to + 1 and the ``timeout`` observation, and the record carries
-the sample of the timeout clock. The decoder goes to RESYNC.
+the sample of the timeout clock. The decoder goes to RESYNC until chip select
+is inactive.
 
 A violating cycle is recorded like any other, with its code. Combined faults
 raise every bit whose rule holds: a strobe without chip select also has
@@ -749,6 +756,7 @@ i_trip edge first sampled at edge p              trip event p+2, stamped p+5
 Wishbone request seen in clock c                 ACK or ERR in c+1
 CTRL write request in clock c                    ARM / STOP / FORCE pulse in c+2
 pins idle at edge k                              decoder IDLE after edge k+1
+chip select inactive at edge k, in RESYNC        decoder IDLE after edge k+1
 marked record written at the end of clock w      STATUS.TRIGGERED in w+1,
                                                  IRQ_STATUS in w+2, o_irq in w+3
 IRQ_STATUS or IRQ_ENABLE change                  o_irq one clock later
@@ -774,7 +782,8 @@ Verification
 - Formal (SymbiYosys, ``formal/``): buffer pointers never overrun; the
   pre-trigger count is exact; never more post-trigger records than the post
   count allows; one ACK or ERR per request and none outside a bus cycle; the
-  decoder idle in the clock after an idle sample; each checker flag if and only
+  decoder idle in the clock after an idle sample, and in RESYNC idle in the
+  clock after a sample with chip select inactive; each checker flag if and only
   if its rule holds; in sequence mode the trigger fires only on a B event at
   most WINDOW clocks after an A event since the last ARM; the statistics
   count one per counted record, saturate at 2^32 - 1 without wrapping and

@@ -193,8 +193,10 @@ module rt_cycle_decoder
           state_nxt = ST_IDLE;
         end
       end
+      // After a ready timeout, chip select going inactive ends the cycle the
+      // host abandoned; a strobe still active opens a cycle from IDLE.
       ST_RESYNC: begin
-        if (idle_smp) begin
+        if (!i_cs) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -408,10 +410,14 @@ module rt_cycle_decoder
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {ST_IDLE, ST_CS_SETUP, ST_STROBE, ST_HOLD, ST_RESYNC});
-  // Nothing opens in RESYNC.
+  // Nothing opens in RESYNC while chip select is held, and the decoder is in
+  // IDLE the clock after a RESYNC sample with chip select inactive.
   a_resync_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_r == ST_RESYNC) && !idle_smp) |=> (state_r == ST_RESYNC) && !o_desc_valid);
+    ((state_r == ST_RESYNC) && i_cs) |=> (state_r == ST_RESYNC) && !o_desc_valid);
+  a_resync_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == ST_RESYNC) && !i_cs) |=> o_idle && !o_desc_valid);
 
   // The live run is nonzero only on a counted wait strobe, and once
   // saturated it stays there while the waits go on: it never wraps.
