@@ -272,8 +272,8 @@ unless a release target is named):
   any clock), by k-induction with invariants that tie the wrapper's observers to the units' state;
   and a cover run (`hb_cover`) at the same sets that reaches a read released, a timeout, a full
   queue, a timeout input changing during an access and a host cycle of exactly the bound. The
-  `prove_*` and `cover_*` tasks take a host that holds each strobe until it sees ready, as the BFM
-  does; the `any_*` tasks (`-G HOLD=0`) take any host, whose strobe may end at any clock: the same
+  `prove_*` and `cover_*` tasks take a host that holds each strobe until it has seen ready for as
+  many strobe clocks as it needs; the `any_*` tasks (`-G HOLD=0`) take any host, whose strobe may end at any clock: the same
   properties over the cycles the bridge takes, an abandoned cycle's request performed once before
   the next is taken, and the bound with N counting a request still held in ISSUE (up to
   ENTRIES + 1), with a cover run that reaches abandoned reads and writes and N = ENTRIES + 1. Each
