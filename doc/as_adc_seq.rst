@@ -133,7 +133,10 @@ Clock numbering: a value *in clock n* is the value between edge n and edge
 n+1; a flop loaded at edge n shows its new value in clock n. An input
 *in clock n* is sampled at edge n+1. A Wishbone request *in clock w* is the
 clock with CYC and STB high that cm_wb_regif takes (its ACK or ERR is in
-clock w+1); a write takes effect at edge w+1.
+clock w+1); a write takes effect at edge w+1. A master that keeps CYC and
+STB high after the answer starts its next request in the clock after the
+answer. ACK and ERR are ANDed with CYC and STB. A write or command takes
+effect in its request clock, even if the master drops STB before the answer.
 
 Notation used below (all in clocks): ``H = DIV + 1`` (half an SCLK period),
 ``SU = SETUP + 1``, ``HD = HOLD + 1``, ``Q = QUIET + 1``, ``N = FRAME_BITS``.

@@ -188,16 +188,18 @@ Address, write data and write lanes are taken from the first strobe sample;
 later samples of the same strobe are looked at only for the strobe's end.
 Chip select without a strobe is not a cycle and does nothing.
 
-What the bridge needs from the host (the bus's own rules, and what the BFM
-does):
+What the bridge needs from the host (the bus's own rules):
 
 - address, write data and all write lanes valid at the first strobe sample
   and held to the end of the strobe (the BFM drives them from address setup);
 - at least one sample with no strobe between two strobes (strobe, gap, strobe
   is the fastest rate; it is served without loss);
-- the strobe held until the host has seen ready (rdy_n low) for as many strobe
-  clocks as it needs; a host that counts only ready strobe clocks, as the BFM
-  host does, samples valid read data.
+- the host holds its strobe until it has seen ready (rdy_n low) for as many
+  strobe clocks as it needs; such a host samples valid read data. A host with
+  a fixed strobe length, like the BFM's state machine ``ibcsm`` (each strobe
+  exactly three clocks, stall_1 to stall_3, read data taken on entering
+  stall_3, before the bridge's earliest ready; it never reads rdy_n),
+  abandons every read and gets stale data.
 
 A strobe that ends before rdy_n is released (a host that does not honour
 rdy_n) *abandons* its cycle: the request already made still runs on Wishbone
@@ -476,7 +478,7 @@ Timing
 Columns are clocks. Pin rows are the samples (sample n in column n); output
 rows are the values in clock n; ``seen`` is rdy_n as the host samples it at
 edge n (the value of clock n-1), on strobe samples: ``w`` wait, ``r`` ready.
-The host counts 3 ready strobe clocks, as the BFM's stall_1 to stall_3; the
+The host holds its strobe until it has seen ready for 3 strobe clocks; the
 bridge is idle at the start.
 
 Read, target with zero wait states (ACK in the first access clock)

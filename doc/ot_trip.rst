@@ -352,8 +352,9 @@ offset       name         access fields                                   reset
 0x000        ID           RO     [31:0] 0x4F54_0100 ("OT", version 1.0)   0x4F54_0100
 0x004        CTRL         RWT    [0] EXT_EN: i_ext is a cause; [1]        0
                                  EXT_MODE: 0 latched, 1 cycle-by-cycle
-0x008        IRQ_EN       RW     [7:0] channel c at bit c (c < N_CH),     0
-                                 [8] i_ext, [9] force
+0x008        IRQ_EN       RW     [7:0] channel c at bit c (c < N_CH;      0
+                                 bits N_CH to 7 read 0 and are ignored
+                                 on write), [8] i_ext, [9] force
 0x00C        CMD          WO     [0] CLEAR, [1] FORCE, [2] CNT_CLR:       \-
                                  write one, lane 0 selected; any
                                  combination in one write
@@ -382,9 +383,12 @@ offset       name         access fields                                   reset
 Reads return the values of the request clock (live bits as in that clock).
 A write takes effect from the clock after its request clock; a command
 (CMD) acts in its request clock. ACK or ERR comes in the clock after the
-request, exactly one per strobe (cm_wb_regif). A write with no byte lane
-selected is ACK and changes nothing (except the ERR cases, which do not look
-at the lanes).
+request, exactly one per strobe (cm_wb_regif). A master that keeps CYC and
+STB high after the answer starts its next request in the clock after the
+answer. ACK and ERR are ANDed with CYC and STB. A write or command takes
+effect in its request clock, even if the master drops STB before the answer.
+A write with no byte lane selected is ACK and changes nothing (except the ERR
+cases, which do not look at the lanes).
 
 The configuration writes answered with ERR while o_trip is high are those to
 CTRL, CH_CFG[c] and BLANK_LEN[w]: a trip cannot be ended, shortened or

@@ -140,6 +140,10 @@ n" holds the value loaded at edge n; an input "in clock n" is its value
 sampled at edge n+1. A Wishbone request in clock n is the clock in which
 cm_wb_regif's request is valid (o_req_valid); a write takes effect at edge
 n+1 (the register shows it in clock n+1) and ACK or ERR is in clock n+1.
+A master that keeps CYC and STB high after the answer starts its next
+request in the clock after the answer. ACK and ERR are ANDed with CYC and
+STB. A write or command takes effect in its request clock, even if the
+master drops STB before the answer.
 
 ``i_rst_n`` is synchronous and active low. It resets all state: every
 register of the map to its reset value, the counter (0, up), the prescaler
@@ -149,9 +153,10 @@ which is the inactive level at polarity 0), o_edge, o_sync_zero,
 o_sync_peak, o_irq and the Wishbone ACK and ERR. From the clock after the
 first reset edge, all six outputs are inactive, and they stay inactive in
 the first clock after reset is released (the demands leave reset off and the
-main enable 0); the earliest an output can be active is the second clock
-after release, after an OUTEN write in the first one with a dead time of 0. o_wb_dat is a data register (not reset;
-meaningful only with ACK).
+main enable 0). Let r be the first clock after the last reset edge: an OUTEN
+write requested in clock r, with a dead time of 0, gives the first active
+output in clock r + 2, the earliest an output can be active. o_wb_dat is a
+data register (not reset; meaningful only with ACK).
 
 Time base
 =========

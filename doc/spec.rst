@@ -353,7 +353,7 @@ bits   field                  note
                               6 and 7 reserved
 1      mark                   set on the trigger record only
 LANES  byte enables           zero for TRIP, FORCE, TS_WRAP and CS_ONLY
-ADDR_W address                bus address bits ADDR_W+1:2; zero for event records
+ADDR_W address                bus address bits ADDR_W+1:2; zero for event and marker records
 DATA_W data                   zero for event and marker records
 9      violation              zero for event and marker records
 TS_W   delta                  clocks since the previous record's stamping clock
@@ -565,7 +565,8 @@ it writes a FORCE record with the mark. A FORCE in a clock where a cycle or
 trip record fires is dropped, and so is a FORCE after the trigger has fired.
 
 The mark goes on the firing record, and ``o_trig`` pulses for one clock, in
-the clock the marked record leaves the trigger (k+3).
+the clock the marked record leaves the trigger (k+3). o_trig pulses for every
+firing, also one whose record the next clock's ARM drops.
 
 Capture control
 ===============

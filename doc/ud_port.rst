@@ -109,9 +109,9 @@ R3   4 W + 16 + W (T + 1) <= 10 D TX_DEPTH      the next command (at most 4 W + 
                                                 response follows the previous one back to back
 ==== ========================================== ==============================================
 
-At the defaults: R1 80 >= 74, R2 2640 <= 53932, R3 4188 <= 44480. The
+At the defaults: R1 80 >= 74, R2 2640 <= 53932, R3 4192 <= 44480. The
 defaults meet R1 to R3 at every CLK_DIV of the range (at 16: R2 2640 <= 6208,
-R3 4188 <= 5120). WB_TIMEOUT 65535 needs CLK_DIV >= 1690 (R2).
+R3 4192 <= 5120). WB_TIMEOUT 65535 needs CLK_DIV >= 1690 (R2).
 
 Lint and elaboration sets (Makefile ``ud_port_min_G`` / ``ud_port_max_G``):
 

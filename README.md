@@ -458,8 +458,8 @@ What was run for ud_port (figures from the `.ci/run` above unless another target
   frame; the parser back in IDLE within the stated bound after a break or a gap; at WR_WORDS 2 and
   32) and `ud_wb` (one access at a time, CYC and STB held until ACK, ERR or the timeout; at
   timeouts 1, 4, 256 and 65535), with cover runs: all PASS.
-- `make test`: unit benches of ud_rx (clock by clock from the pin samples, at CLK_DIV 139, 16 and
-  17), of ud_tx, ud_fifo and ud_wb_master, and of ud_cmd (the engine alone against its own model
+- `make test`: unit benches of ud_rx (clock by clock from the pin samples, at CLK_DIV 139, 16, 17
+  and 100), of ud_tx, ud_fifo and ud_wb_master, and of ud_cmd (the engine alone against its own model
   of the specification with its own CRC-8: an RX entry source of every kind, a TX FIFO sink with
   random room, a master stub with random ACK, ERR and timeout; every opcode and status code, the
   field rules, DRAIN, breaks and gaps, the Latencies table clock by clock, random frames and resets
