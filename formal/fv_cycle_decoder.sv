@@ -1,7 +1,8 @@
-// Formal wrapper of rt_cycle_decoder (doc/spec.rst, Bus phase model): back in
-// IDLE the clock after any idle sample, and no more closes than the framing
-// allows. The ready timeout is a free input, or comes from rt_timing_checker
-// with free limits when USE_CHECKER is set. Checks read the ports only.
+// Formal wrapper of rt_cycle_decoder (doc/spec.rst, Bus phase model): IDLE the
+// clock after any idle sample, and after a RESYNC sample with chip select
+// inactive; RESYNC holds while chip select is active; no more closes than the
+// framing allows. The ready timeout is a free input, or comes from
+// rt_timing_checker with free limits (USE_CHECKER). Checks read the ports only.
 module fv_cycle_decoder
   import rt_pkg::*;
 #(
@@ -9,6 +10,9 @@ module fv_cycle_decoder
     parameter  int unsigned ADDR_W      = 2,
     parameter  int unsigned TCNT_W      = 4,
     parameter  bit          USE_CHECKER = 1'b0,
+    // RESYNC observer span: 0 follows RESYNC however long chip select is
+    // held; N > 0 only through its first N samples with chip select active.
+    parameter  int unsigned RESYNC_SPAN = 0,
     localparam int unsigned LANES       = DATA_W / 8,
     localparam int unsigned WCNT_W      = (TCNT_W > WCNT_W_MIN) ? TCNT_W : WCNT_W_MIN
 ) (
@@ -93,7 +97,7 @@ module fv_cycle_decoder
     end
   end
 
-  // Only the timeout observation of the descriptor is looked at here.
+  // Only the timeout and NO_CS observations of the descriptor are looked at.
   logic unused_desc;
   assign unused_desc = ^desc;
 
@@ -127,10 +131,55 @@ module fv_cycle_decoder
     return count;
   endfunction
 
+  // RESYNC seen at the ports: its first clock is the one with the timeout
+  // descriptor, and it lasts while its samples have chip select active.
+  // resync_held_r counts those samples and saturates, so with RESYNC_SPAN 0
+  // it stays nonzero however long RESYNC lasts. Reset returns the decoder to
+  // IDLE, so it clears the observer.
+  localparam int unsigned HELD_W = (RESYNC_SPAN < 3) ? 2 : $clog2(RESYNC_SPAN + 2);
+  localparam logic [HELD_W-1:0] HELD_SAT = '1;
+  logic [HELD_W-1:0] resync_held_r;
+  logic              resync;
+  logic              resync_hold_smp_r;
+  logic              resync_exit_smp_r;
+  logic              resync_exit_strobe_r;
+  logic              resync_reopen_r;
+  logic              resync_reopened_r;
+  assign resync = (desc_valid && desc.timeout) ||
+                  ((resync_held_r != '0) &&
+                   ((RESYNC_SPAN == 0) || (int'(resync_held_r) <= RESYNC_SPAN)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !resync || !i_cs) begin
+      resync_held_r <= '0;
+    end else if (resync_held_r != HELD_SAT) begin
+      resync_held_r <= resync_held_r + 1'b1;
+    end
+    resync_hold_smp_r    <= i_rst_n && resync && i_cs;
+    resync_exit_smp_r    <= i_rst_n && resync && !i_cs;
+    // For the covers: a strobe still active at the RESYNC exit, the strobe
+    // without chip select that opens from IDLE next, and that cycle's close.
+    resync_exit_strobe_r <= i_rst_n && resync && !i_cs && strobe;
+    resync_reopen_r      <= i_rst_n && resync_exit_strobe_r && idle && strobe && !i_cs;
+    if (!i_rst_n || desc_valid) begin
+      resync_reopened_r <= 1'b0;
+    end else if (resync_reopen_r && !idle) begin
+      resync_reopened_r <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (!first_clk_r) begin
       if (prev_idle_smp_r) begin
         a_dec_idle_next : assert (idle);
+      end
+      // RESYNC leaves for IDLE on chip select inactive, whatever the strobes
+      // do, and stays, with no descriptor, while chip select is active.
+      if (resync_exit_smp_r) begin
+        a_dec_resync_exit : assert (idle && !desc_valid);
+      end
+      if (resync_hold_smp_r) begin
+        a_dec_resync_holds : assert (!idle && !desc_valid);
       end
       if (!prev_run_r) begin
         a_dec_reset_idle : assert (idle && !desc_valid);
@@ -159,6 +208,12 @@ module fv_cycle_decoder
       c_two_closes : cover (dv_hist_r[0] && desc_valid);
       c_timeout_close : cover (desc_valid && desc.timeout);
       c_densest : cover (closes_in(dv_hist_r, desc_valid, HIST_N + 1) == (HIST_N + 1) / 2 + 1);
+      c_resync_exit_strobe : cover (resync && !i_cs && strobe);
+      c_resync_reopen : cover (resync_reopen_r && !idle);
+      c_resync_reopen_close : cover (resync_reopened_r && desc_valid && desc.no_cs);
+      c_resync_second_timeout :
+      cover (resync_reopened_r && desc_valid && desc.no_cs && desc.timeout);
+      c_resync_held_exit : cover (resync && (resync_held_r >= 2) && !i_cs);
     end
   end
 
