@@ -367,6 +367,15 @@ module tb_decoder
     end
     $display("  timeouts %0d, chip-select-only %0d, second strobes %0d, resets %0d",
              model.timeouts, model.cs_only, model.after_hold, model.resets);
+    // RESYNC ended by chip select with a strobe still on, and the cycle that
+    // strobe opens timing out in turn, must both be in the stream.
+    $display("  RESYNC ended with a strobe on %0d, timeouts of the cycles it opened %0d",
+             model.resync_strobe_exits, model.resync_retimeouts);
+    checks += 2;
+    if (model.resync_strobe_exits == 0)
+      fail("RESYNC never ended with a strobe on in the random stream");
+    if (model.resync_retimeouts == 0)
+      fail("no cycle opened on a strobe left from RESYNC timed out in the random stream");
   endfunction
 
   initial begin

@@ -159,7 +159,7 @@ package tb_decoder_pkg;
     typedef enum {
       BETWEEN_CYCLES,  // no cycle open
       IN_CYCLE,        // a cycle opened at open_at and is still open
-      AFTER_TIMEOUT    // closed by the ready timeout; waiting for an idle sample
+      AFTER_TIMEOUT    // closed by the ready timeout; waiting for chip select inactive
     } frame_e;
 
     smp_t hist[$];  // samples since the last reset edge
@@ -178,7 +178,8 @@ package tb_decoder_pkg;
     rec_t exp_cyc;
     bit exp_idle;
     // Combinational outputs predicted for the current clock; valid only when
-    // comb_known (not defined for a wait strobe sample while resynchronizing).
+    // comb_known (not defined for a wait strobe sample in RESYNC, which belongs
+    // to no cycle, the sample with chip select inactive that ends it included).
     bit comb_known;
     int unsigned exp_live_run;
     bit exp_timeout;
@@ -192,6 +193,12 @@ package tb_decoder_pkg;
     int unsigned cs_only;
     int unsigned after_hold;
     int unsigned resets;
+    // Resynchronizations ended by chip select with a strobe still active, and
+    // timeouts of the cycles that strobe opened.
+    int unsigned resync_strobe_exits;
+    int unsigned resync_retimeouts;
+    bit strobe_left;  // the last sample ended RESYNC with a strobe
+    bit opened_on_left;  // the open cycle opened on such a strobe
 
     function new();
       known = 1'b0;
@@ -208,6 +215,10 @@ package tb_decoder_pkg;
       cs_only = 0;
       after_hold = 0;
       resets = 0;
+      resync_strobe_exits = 0;
+      resync_retimeouts = 0;
+      strobe_left = 1'b0;
+      opened_on_left = 1'b0;
       foreach (flag_raised[i]) begin
         flag_raised[i] = 0;
         flag_clear[i]  = 0;
@@ -337,6 +348,7 @@ package tb_decoder_pkg;
     function void step(smp_t smp);
       bit          next_desc_valid = 1'b0;
       cycle_desc_t next_desc = '0;
+      bit          ends_on_strobe = 1'b0;
       int unsigned now;
       // Checker: registers the descriptor of this clock with this clock's limits.
       if (known && smp.rst_n && exp_desc_valid) begin
@@ -363,6 +375,7 @@ package tb_decoder_pkg;
         hist.delete();
         wait_tail.delete();
         frame = BETWEEN_CYCLES;
+        strobe_left = 1'b0;
         exp_desc_valid = 1'b0;
         exp_idle = 1'b1;
         return;
@@ -375,6 +388,7 @@ package tb_decoder_pkg;
         next_desc_valid = 1'b1;
         frame = AFTER_TIMEOUT;
         timeouts++;
+        if (opened_on_left) resync_retimeouts++;
       end else begin
         remember(smp);
         now = hist.size() - 1;
@@ -384,10 +398,18 @@ package tb_decoder_pkg;
               frame = IN_CYCLE;
               open_at = now;
               open_after_hold = 1'b0;
+              opened_on_left = strobe_left && is_strobe(smp);
             end
           end
+          // The host gave the timed-out cycle up once it releases chip select,
+          // whatever the strobes do; this sample opens nothing, and a strobe
+          // still active opens a cycle from IDLE in the next one.
           AFTER_TIMEOUT: begin
-            if (is_idle(smp)) frame = BETWEEN_CYCLES;
+            if (!smp.cs) begin
+              frame = BETWEEN_CYCLES;
+              ends_on_strobe = is_strobe(smp);
+              if (ends_on_strobe) resync_strobe_exits++;
+            end
           end
           default: begin
             if (is_idle(smp)) begin
@@ -401,6 +423,7 @@ package tb_decoder_pkg;
               inherited_cs = next_desc.t_hold;
               open_at = now;
               open_after_hold = 1'b1;
+              opened_on_left = 1'b0;
               after_hold++;
             end
           end
@@ -410,6 +433,7 @@ package tb_decoder_pkg;
         cycles++;
         if (next_desc.kind == KIND_CS_ONLY) cs_only++;
       end
+      strobe_left = ends_on_strobe;
       exp_desc_valid = next_desc_valid;
       exp_desc = next_desc;
       exp_idle = frame == BETWEEN_CYCLES;

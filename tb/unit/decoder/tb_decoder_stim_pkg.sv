@@ -289,6 +289,42 @@ package tb_decoder_stim_pkg;
       desc_intents.push_back(want);
     endfunction
 
+    // One sample of the given pins on the current address; returns its index.
+    function int bus_sample(bit cs_on, bit rd_on, bit [LANES_MAX-1:0] wr_on, bit wait_on);
+      smp_t smp;
+      smp = idle_sample();
+      smp.cs = cs_on;
+      smp.rd = rd_on;
+      smp.wr = wr_on;
+      smp.wt = wait_on;
+      stim.push_back(smp);
+      return stim.size() - 1;
+    endfunction
+
+    // A read, or a write on every lane, built sample by sample, with the
+    // address and data of sample key_at and violation code viol; set_counts
+    // gives it the counts it was built to have.
+    function intent_t strobe_intent(string what, rec_kind_e kind, int key_at, longint viol);
+      intent_t want;
+      want = blank_intent(what);
+      want.kind = kind;
+      want.be = ALL_LANES;
+      want.addr = stim[key_at].addr;
+      want.data = stim[key_at].data;
+      want.viol = viol;
+      return want;
+    endfunction
+
+    function void set_counts(ref intent_t want, input int t_as, int t_cs, int t_st, int t_hold,
+                             int t_wait, int wait_run);
+      want.t_as = sat(t_as, TCNT_MAX);
+      want.t_cs = sat(t_cs, TCNT_MAX);
+      want.t_st = sat(t_st, TCNT_MAX);
+      want.t_hold = sat(t_hold, TCNT_MAX);
+      want.t_wait = sat(t_wait, WCNT_MAX);
+      want.wait_run = sat(wait_run, WCNT_MAX);
+    endfunction
+
     function longint vb(int unsigned bit_index);
       return longint'(1) << bit_index;
     endfunction
@@ -663,8 +699,10 @@ package tb_decoder_stim_pkg;
       want.viol = vb(VB_CS_LOST) | vb(VB_SHORT_HOLD) | vb(VB_RW_BOTH) |
           ((LANES > 1) ? vb(VB_LANE_MISMATCH) : 0);
       expect_cycle(want);
-      // A strobe without chip select that times out: after it, chip select is
-      // inactive and the strobe still active; no cycle may open on it.
+      // A strobe without chip select that times out: chip select is already
+      // inactive, so RESYNC lasts one clock and the rest of the strobe opens a
+      // cycle without chip select in the next sample, its address setup every
+      // sample since the address changed.
       cyc = nominal(KIND_READ);
       cyc.no_cs = 1'b1;
       cyc.cs_n = 0;
@@ -676,6 +714,14 @@ package tb_decoder_stim_pkg;
       want.t_st = 1 + l_to + 1;
       want.wait_run = l_to + 1;
       want.viol = vb(VB_NO_CS) | vb(VB_SHORT_CS) | vb(VB_TIMEOUT);
+      expect_cycle(want);
+      want = intent_of("rest of the strobe after a timeout without chip select", cyc);
+      want.t_as = sat(cyc.as_n + 1 + l_to + 2, TCNT_MAX);
+      want.t_cs = 0;
+      want.t_st = cyc.st_n + cyc.wait_n - (1 + l_to + 2);
+      want.t_wait = cyc.wait_n - (l_to + 2);
+      want.wait_run = want.t_wait;
+      want.viol = vb(VB_NO_CS) | vb(VB_SHORT_CS);
       expect_cycle(want);
       cyc = nominal(KIND_READ);
       put_cycle(cyc);
@@ -689,6 +735,19 @@ package tb_decoder_stim_pkg;
       want.kind = KIND_WRITE;
       want.t_hold = 0;
       want.viol = vb(VB_CS_LOST) | vb(VB_TIMEOUT);
+      expect_cycle(want);
+      // Chip select is inactive at the timeout: the last strobe clock, after
+      // the one-clock RESYNC, is a cycle of its own without chip select, its
+      // address setup every sample since chip select was lost; the hold with
+      // chip select off is its idle sample.
+      want = intent_of("strobe left after chip select lost and timeout", cyc);
+      want.t_as = sat(cyc.st_n + cyc.wait_n - 2, TCNT_MAX);
+      want.t_cs = 0;
+      want.t_st = 1;
+      want.t_hold = 0;
+      want.t_wait = 0;
+      want.wait_run = 0;
+      want.viol = vb(VB_NO_CS) | vb(VB_SHORT_CS) | vb(VB_SHORT_ST) | vb(VB_SHORT_HOLD);
       expect_cycle(want);
       cyc = nominal(KIND_WRITE);
       cyc.rw_at = 0;
@@ -707,13 +766,55 @@ package tb_decoder_stim_pkg;
       expect_cycle(intent_of("clean write after the faults", cyc));
     endtask
 
-    // After a timeout the decoder waits in RESYNC: no cycle opens until an idle
-    // sample, neither on the rest of the strobe, on the hold, nor on a second
-    // strobe under the same chip select.
+    // Idle, one address setup clock, one chip-select setup clock and a strobe
+    // of one ready clock then wait states under chip select up to the wait one
+    // over l_to, which closes the cycle in its own clock; expects that cycle
+    // and returns the index of its timeout sample.
+    function int timeout_under_cs(rec_kind_e kind, int unsigned l_to, string what);
+      bit      [LANES_MAX-1:0] lanes = (kind == KIND_WRITE) ? ALL_LANES : '0;
+      bit                      is_read = kind == KIND_READ;
+      int                      timeout_at = 0;
+      intent_t                 want;
+      idle(1);
+      bus_addr = other_addr(bus_addr);
+      idle(1);
+      void'(bus_sample(1'b1, 1'b0, '0, 1'b0));
+      void'(bus_sample(1'b1, is_read, lanes, 1'b0));
+      for (int i = 0; i <= int'(l_to); i++) timeout_at = bus_sample(1'b1, is_read, lanes, 1'b1);
+      want = strobe_intent(what, kind, timeout_at, vb(VB_TIMEOUT));
+      set_counts(want, 1, 1, l_to + 2, 0, l_to + 1, l_to + 1);
+      expect_cycle(want);
+      return timeout_at;
+    endfunction
+
+    // Chip select held while the strobes come and go, with and without both
+    // strobes, gaps and wait states: in RESYNC none of it opens or counts.
+    function void resync_toggles(int count);
+      bit [LANES_MAX-1:0] top_lane = LANES_MAX'(1) << (LANES - 1);
+      for (int k = 0; k < count; k++) begin
+        bit rd_on = (k % 6 == 0) || (k % 6 == 3);
+        bit [LANES_MAX-1:0] wr_on = (k % 6 == 2) ? ALL_LANES : (k % 6 == 3) ? LANES_MAX'(1) :
+            (k % 6 == 5) ? top_lane : '0;
+        void'(bus_sample(1'b1, rd_on, wr_on, k % 3 != 0));
+      end
+    endfunction
+
+    // After a timeout the decoder waits in RESYNC while chip select stays
+    // active: no cycle opens on the rest of the strobe, on the hold, nor on a
+    // second strobe under the same chip select. The first sample with chip
+    // select inactive ends RESYNC whatever the strobes do; a strobe still
+    // active opens a cycle from IDLE in the next sample (the specification,
+    // Cycle framing).
     task case_timeout_resync();
       host_cyc_t cyc;
       intent_t want;
       int unsigned l_to = 3;
+      int unsigned held_n = 24;
+      int timeout_at;
+      int open_at;
+      int key_at;
+      int first_at;
+      longint viol;
       set_limits(mk_limits(LIMIT_AS_RST, LIMIT_CS_RST, LIMIT_ST_RST, LIMIT_HOLD_RST, l_to));
       cyc = nominal(KIND_WRITE);
       cyc.wait_at = 1;
@@ -768,6 +869,157 @@ package tb_decoder_stim_pkg;
       cyc = nominal(KIND_WRITE);
       put_cycle(cyc);
       expect_cycle(intent_of("clean write after RESYNC", cyc));
+      // A write held by wait states under chip select past the timeout, one
+      // more sample held, then chip select released for release_n samples with
+      // the strobe and the waits on. The first released sample ends RESYNC and
+      // opens nothing; the next opens a cycle from IDLE with T_cs 0 and the
+      // released sample as its address setup, NO_CS if chip select is still
+      // inactive there. Chip select then comes back during the strobe: no
+      // CS_LOST for a cycle that began without it, even with chip select
+      // inactive at a later strobe sample (release_n 3). With ready still off
+      // that cycle times out in turn, L_to + 1 samples after its open, and
+      // RESYNC holds through the rest of the strobe and the hold; with ready
+      // back it ends with a hold and the idle sample.
+      for (int release_n = 1; release_n <= 3; release_n++) begin
+        for (int again = 0; again <= 1; again++) begin
+          string what;
+          string opened;
+          what = $sformatf("chip select released %0d clocks after a timeout", release_n);
+          if (again == 1) what = {what, ", ready still off"};
+          else what = {what, ", ready back"};
+          opened = {what, ": the cycle it opens"};
+          viol = ((release_n > 1) ? vb(VB_NO_CS) : 0) | vb(VB_SHORT_CS);
+          timeout_at = timeout_under_cs(KIND_WRITE, l_to, {"timeout before ", what});
+          void'(bus_sample(1'b1, 1'b0, ALL_LANES, 1'b1));
+          for (int i = 0; i < release_n; i++) void'(bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1));
+          open_at = timeout_at + 3;
+          if (again == 1) begin
+            // Released samples after the open are wait strobe samples of the
+            // new cycle; the rest of its run is under chip select.
+            while (stim.size() <= open_at + l_to) void'(bus_sample(1'b1, 1'b0, ALL_LANES, 1'b1));
+            want = strobe_intent(opened, KIND_WRITE, open_at + l_to, viol | vb(VB_TIMEOUT));
+            set_counts(want, 1, 0, l_to + 1, 0, l_to + 1, l_to + 1);
+            want.spacing = l_to + 3;
+            expect_cycle(want);
+            void'(bus_sample(1'b1, 1'b0, ALL_LANES, 1'b1));
+            void'(bus_sample(1'b1, 1'b1, '0, 1'b0));
+            void'(bus_sample(1'b1, 1'b0, '0, 1'b0));
+            void'(bus_sample(1'b1, 1'b0, '0, 1'b1));
+          end else begin
+            while (stim.size() <= open_at + 2) void'(bus_sample(1'b1, 1'b0, ALL_LANES, 1'b0));
+            void'(bus_sample(1'b1, 1'b0, '0, 1'b0));
+            want = strobe_intent(opened, KIND_WRITE, open_at + 2, viol);
+            set_counts(want, 1, 0, 3, 1, release_n - 1, release_n - 1);
+            want.spacing = 7;
+            expect_cycle(want);
+          end
+          idle(1);
+          cyc = nominal(KIND_WRITE);
+          put_cycle(cyc);
+          expect_cycle(intent_of({"clean write after ", what}, cyc));
+        end
+      end
+      // Chip select released for good while the strobe is still on: the idle
+      // sample where the strobe ends closes the short cycle without chip
+      // select that the rest of the strobe opened (not a timeout, so a write
+      // with no hold is SHORT_HOLD); a strobe that ends at the sample ending
+      // RESYNC opens nothing.
+      for (int strobe_n = 0; strobe_n <= 2; strobe_n++) begin
+        string what;
+        what = $sformatf("strobe %0d clocks past the one releasing chip select", strobe_n);
+        timeout_at = timeout_under_cs(KIND_WRITE, l_to, {"timeout before a ", what});
+        void'(bus_sample(1'b1, 1'b0, ALL_LANES, 1'b1));
+        key_at = bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1);
+        for (int i = 0; i < strobe_n; i++) key_at = bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1);
+        idle(1);
+        if (strobe_n > 0) begin
+          viol = vb(VB_NO_CS) | vb(VB_SHORT_CS) | vb(VB_SHORT_ST) | vb(VB_SHORT_HOLD);
+          want = strobe_intent(what, KIND_WRITE, key_at, viol);
+          set_counts(want, 1, 0, strobe_n, 0, strobe_n, strobe_n);
+          want.spacing = 3 + strobe_n;
+          expect_cycle(want);
+        end
+        cyc = nominal(KIND_WRITE);
+        put_cycle(cyc);
+        expect_cycle(intent_of({"clean write after a ", what}, cyc));
+      end
+      // A write strobe without chip select held with ready off: chip select is
+      // already inactive at each timeout, so RESYNC lasts one clock and the
+      // next sample opens the next cycle, a TIMEOUT every L_to + 2 clocks. The
+      // address-setup run goes on through all of them (chip select inactive,
+      // address unchanged), saturating at narrow counters; the strobe ends two
+      // clocks into the last cycle, which the idle sample closes.
+      idle(1);
+      bus_addr = other_addr(bus_addr);
+      idle(1);
+      first_at = stim.size();
+      repeat (3 * (l_to + 2) + 2) void'(bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1));
+      idle(1);
+      viol = vb(VB_NO_CS) | vb(VB_SHORT_CS);
+      for (int k = 0; k < 3; k++) begin
+        string what;
+        what = $sformatf("strobe without chip select, timeout %0d", k);
+        open_at = first_at + k * int'(l_to + 2);
+        want = strobe_intent(what, KIND_WRITE, open_at + l_to, viol | vb(VB_TIMEOUT));
+        set_counts(want, 1 + k * int'(l_to + 2), 0, l_to + 1, 0, l_to + 1, l_to + 1);
+        want.spacing = (k == 0) ? ANY : l_to + 2;
+        expect_cycle(want);
+      end
+      open_at = first_at + 3 * int'(l_to + 2);
+      viol = viol | vb(VB_SHORT_ST) | vb(VB_SHORT_HOLD);
+      want =
+          strobe_intent("strobe without chip select, the end of it", KIND_WRITE, open_at + 1, viol);
+      set_counts(want, 1 + 3 * int'(l_to + 2), 0, 2, 0, 2, 2);
+      want.spacing = 4;
+      expect_cycle(want);
+      cyc = nominal(KIND_READ);
+      put_cycle(cyc);
+      expect_cycle(intent_of("clean read after the timeouts without chip select", cyc));
+      // RESYNC with chip select held for a long stretch while the strobes come
+      // and go: nothing opens until chip select goes inactive, here with the
+      // read strobe and a wait still on; the next sample opens a read without
+      // chip select.
+      timeout_at = timeout_under_cs(KIND_READ, l_to, "read timeout before a long chip select");
+      resync_toggles(held_n);
+      void'(bus_sample(1'b0, 1'b1, '0, 1'b1));
+      void'(bus_sample(1'b0, 1'b1, '0, 1'b0));
+      key_at = bus_sample(1'b0, 1'b1, '0, 1'b0);
+      idle(1);
+      viol = vb(VB_NO_CS) | vb(VB_SHORT_CS) | vb(VB_SHORT_ST);
+      want =
+          strobe_intent("read strobe left when the long chip select ends", KIND_READ, key_at, viol);
+      set_counts(want, 1, 0, 2, 0, 0, 0);
+      want.spacing = held_n + 4;
+      expect_cycle(want);
+      cyc = nominal(KIND_READ);
+      put_cycle(cyc);
+      expect_cycle(intent_of("clean read after the long chip select", cyc));
+      // A strobe without chip select times out and chip select comes on in the
+      // RESYNC clock with the strobe still on: RESYNC now holds for as long as
+      // chip select does, and the write strobe left when it ends opens a cycle.
+      idle(1);
+      bus_addr = other_addr(bus_addr);
+      idle(1);
+      for (int j = 0; j <= int'(l_to); j++) timeout_at = bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1);
+      viol = vb(VB_NO_CS) | vb(VB_SHORT_CS) | vb(VB_TIMEOUT);
+      want = strobe_intent("timeout without chip select before chip select comes on", KIND_WRITE,
+                           timeout_at, viol);
+      set_counts(want, 1, 0, l_to + 1, 0, l_to + 1, l_to + 1);
+      expect_cycle(want);
+      void'(bus_sample(1'b1, 1'b0, ALL_LANES, 1'b1));
+      resync_toggles(held_n - 1);
+      void'(bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1));
+      key_at = bus_sample(1'b0, 1'b0, ALL_LANES, 1'b1);
+      idle(1);
+      viol = vb(VB_NO_CS) | vb(VB_SHORT_CS) | vb(VB_SHORT_ST) | vb(VB_SHORT_HOLD);
+      want =
+          strobe_intent("write strobe left when that chip select ends", KIND_WRITE, key_at, viol);
+      set_counts(want, 1, 0, 1, 0, 1, 1);
+      want.spacing = held_n + 3;
+      expect_cycle(want);
+      cyc = nominal(KIND_WRITE);
+      put_cycle(cyc);
+      expect_cycle(intent_of("clean write after RESYNC under chip select", cyc));
     endtask
 
     // The fastest legal rates: chip select one clock low, one high; and
@@ -1172,6 +1424,7 @@ package tb_decoder_stim_pkg;
       host_cyc_t   cyc;
       int unsigned roll = $urandom_range(99, 0);
       int          total;
+      bit          timeout_waits = 1'b0;
       cyc = nominal((roll < 45) ? KIND_READ : (roll < 92) ? KIND_WRITE : KIND_CS_ONLY);
       if (chained && cyc.kind == KIND_CS_ONLY) cyc = nominal(KIND_WRITE);
       cyc.chained = chained;
@@ -1194,8 +1447,9 @@ package tb_decoder_stim_pkg;
         cyc.wait_n  = $urandom_range(3, 1);
         cyc.wait_at = $urandom_range(cyc.st_n, 0);
       end else if (roll < 30 && cur_lim.l_to != 0 && cur_lim.l_to < 300) begin
-        cyc.wait_n  = $urandom_range(cur_lim.l_to + 2, (cur_lim.l_to > 1) ? cur_lim.l_to - 1 : 1);
+        cyc.wait_n = $urandom_range(cur_lim.l_to + 2, (cur_lim.l_to > 1) ? cur_lim.l_to - 1 : 1);
         cyc.wait_at = $urandom_range(cyc.st_n, 0);
+        timeout_waits = 1'b1;
       end else if (roll < 34) begin
         cyc.wait_n   = $urandom_range(4, 1);
         cyc.wait_at  = 0;
@@ -1225,6 +1479,26 @@ package tb_decoder_stim_pkg;
       end else if (roll < 10) begin
         cyc.cs_lost_at  = $urandom_range(total - 1, 0);
         cyc.cs_lost_len = ($urandom_range(1, 0) == 0) ? -1 : $urandom_range(3, 1);
+      end else if (roll < 13 && timeout_waits) begin
+        // The host gives up a timed-out cycle with the strobe still on: chip
+        // select released one to three clocks after the timeout, for good or
+        // for a few clocks, with ready off short of or past another timeout of
+        // the cycle the strobe opens from IDLE; or a strobe without chip
+        // select held with ready off through up to three timeouts.
+        int timeout_at;
+        timeout_at = cyc.wait_at + int'(cur_lim.l_to);
+        if ($urandom_range(3, 0) == 0) begin
+          cyc.no_cs  = 1'b1;
+          cyc.cs_n   = 0;
+          cyc.wait_n = $urandom_range(3 * (cur_lim.l_to + 2), cur_lim.l_to + 1);
+          if ($urandom_range(1, 0) == 0) cyc.cs_on_at = $urandom_range(cyc.wait_at + cyc.wait_n, 0);
+        end else begin
+          cyc.cs_lost_at = timeout_at + $urandom_range(3, 1);
+          cyc.cs_lost_len = ($urandom_range(2, 0) == 0) ? -1 : $urandom_range(3, 1);
+          cyc.wait_n = cyc.cs_lost_at - cyc.wait_at +
+              (($urandom_range(1, 0) == 0) ? $urandom_range(cur_lim.l_to + 1, 1) :
+               $urandom_range(cur_lim.l_to + 4, cur_lim.l_to + 2));
+        end
       end
       if ($urandom_range(99, 0) < 6) begin
         cyc.rw_at = $urandom_range(total - 1, 0);
