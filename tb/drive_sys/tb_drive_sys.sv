@@ -407,6 +407,9 @@ module tb_drive_sys;
 
   // ribbon_trace's cycle closes (ribbon-trace specification, Bus phase
   // model), for cycles without a second strobe under a held chip select.
+  // After a ready timeout, RESYNC lasts until a sample with chip select
+  // inactive, whatever the strobes do; a strobe still active then opens a
+  // cycle from IDLE in the next sample, with its own wait run.
   typedef struct {
     longint unsigned clk;
     bit              timeout;
@@ -436,7 +439,9 @@ module tb_drive_sys;
           end
         end
       end
-      default: if (idle_sample) rt_state = 0;
+      // RESYNC: the host has given the timed-out cycle up once it releases
+      // chip select; nothing opens in the sample that shows it.
+      default: if (!cs) rt_state = 0;
     endcase
   endfunction
 

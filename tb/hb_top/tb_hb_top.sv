@@ -301,11 +301,14 @@ module tb_hb_top
     if (!ok) fail($sformatf("clock %0d:%s", mdl.clk, what));
   endfunction
 
-  // Cycle closes as ribbon_trace's phase model makes them (doc/spec.rst, Bus
-  // phase model), for cycles without a second strobe under a held chip
-  // select: the first idle sample after the cycle opened, or the sample whose
-  // live wait run passes the timeout limit (64 after reset); then RESYNC
-  // until an idle sample. wait is the ready pin as the sample sees it.
+  // Cycle closes as ribbon_trace's phase model makes them (ribbon-trace
+  // specification, Bus phase model), for cycles without a second strobe under
+  // a held chip select: the first idle sample after the cycle opened, or the
+  // sample whose live wait run passes the timeout limit (64 after reset);
+  // then RESYNC until a sample with chip select inactive, whatever the
+  // strobes do. A strobe still active then opens a cycle from IDLE in the
+  // next sample, with its own wait run. wait is the ready pin as the sample
+  // sees it.
   localparam int unsigned RT_L_TO = 64;
   typedef struct {
     longint unsigned clk;
@@ -337,7 +340,9 @@ module tb_hb_top
           end
         end
       end
-      default: if (idle_sample) rt_state = 0;
+      // RESYNC: the host has given the timed-out cycle up once it releases
+      // chip select; nothing opens in the sample that shows it.
+      default: if (!cs) rt_state = 0;
     endcase
   endfunction
 

@@ -1034,34 +1034,56 @@ package rt_top_env_pkg;
     // maximum never flag.
     task t_timeout();
       host_cycle cyc[$];
+      host_cycle from[$];  // the host cycle of each expected record
       logic [8:0] exp[$];
       trec_t got[$];
       host_cycle c;
+      host_cycle no_cs;
+      int unsigned reopened;  // index of the record opened on the strobe left after RESYNC
       defaults();
       $display("CASE timeout: ready past the 64-clock timeout, then a clean cycle");
       trig_setup(TC_KIND_RD | TC_KIND_WR, 0, 0, 0, 0, 32'h1FF, DEPTH - 1);
       c = mk(1'b0, 1, uid(1));
       c.wait_w = 65;
       cyc.push_back(c);
+      from.push_back(c);
       exp.push_back(9'h100);
-      cyc.push_back(mk(1'b1, 2, uid(2)));
+      c = mk(1'b1, 2, uid(2));
+      cyc.push_back(c);
+      from.push_back(c);
       exp.push_back(9'h000);
       c = mk(1'b0, 1, uid(3));
       c.wait_w = 64;
       cyc.push_back(c);
+      from.push_back(c);
       exp.push_back(9'h000);
       c = mk(1'b1, 2, uid(4));
       c.wait_w = 70;
       cyc.push_back(c);
+      from.push_back(c);
       exp.push_back(9'h100);  // no SHORT_HOLD after a timeout
-      cyc.push_back(mk(1'b0, 1, uid(5)));
-      exp.push_back(9'h000);
-      c = mk(1'b0, 2, uid(6));
-      c.f_no_cs = 1'b1;
-      c.wait_w = 80;
+      c = mk(1'b0, 1, uid(5));
       cyc.push_back(c);
-      exp.push_back(9'h112);  // RESYNC must not open a cycle on the strobe still active
-      cyc.push_back(mk(1'b1, 1, uid(7)));
+      from.push_back(c);
+      exp.push_back(9'h000);
+      // A read strobe without chip select, ready high for 80 strobe clocks:
+      // it times out at the 65th (TIMEOUT, NO_CS, and SHORT_CS as T_cs = 0).
+      // Chip select is already inactive, so RESYNC lasts one sample and the
+      // strobe still active opens a second NO_CS cycle from IDLE in the next;
+      // its 14 wait clocks stay under the limit and it ends on ready at the
+      // finish sample, with the target's data (NO_CS and SHORT_CS).
+      no_cs = mk(1'b0, 2, uid(6));
+      no_cs.f_no_cs = 1'b1;
+      no_cs.wait_w = 80;
+      cyc.push_back(no_cs);
+      from.push_back(no_cs);
+      exp.push_back(9'h112);
+      reopened = from.size();
+      from.push_back(no_cs);
+      exp.push_back(9'h012);
+      c = mk(1'b1, 1, uid(7));
+      cyc.push_back(c);
+      from.push_back(c);
       exp.push_back(9'h000);
       arm();
       run(cyc);
@@ -1069,9 +1091,26 @@ package rt_top_env_pkg;
       stop();
       settle();
       readout("timeout", got);
-      chk(got.size() == cyc.size(), $sformatf(
-          "timeout: %0d records, expected %0d", got.size(), cyc.size()));
-      foreach (got[i]) if (i < cyc.size()) expect_cycle("timeout", i, got[i], cyc[i], exp[i]);
+      chk(got.size() == from.size(), $sformatf(
+          "timeout: %0d records, expected %0d", got.size(), from.size()));
+      foreach (got[i]) if (i < from.size()) expect_cycle("timeout", i, got[i], from[i], exp[i]);
+      // The reopened cycle's last strobe clock has ready low: it carries the
+      // read data. It closes at the finish sample, wait_w + t_st samples after
+      // the first strobe sample; the timeout closed the first one L_to after it.
+      if (got.size() == from.size()) begin
+        chk(got[reopened].data == (no_cs.data & DMASK), $sformatf(
+            "timeout record %0d (reopened after RESYNC): data %h, expected %h",
+            reopened,
+            got[reopened].data,
+            no_cs.data & DMASK
+            ));
+        chk(got[reopened].delta == no_cs.wait_w + no_cs.t_st - 64, $sformatf(
+            "timeout record %0d (reopened after RESYNC): delta %0d, expected %0d",
+            reopened,
+            got[reopened].delta,
+            no_cs.wait_w + no_cs.t_st - 64
+            ));
+      end
 
       $display("CASE timeout_zero: LIMIT_TIMEOUT 0 never flags");
       limits_setup(1, 1, 3, 1, 0);
@@ -1100,6 +1139,131 @@ package rt_top_env_pkg;
       if (got.size() == 2) expect_cycle("timeout_max", 0, got[0], c, 9'h000);
       else fail($sformatf("timeout_max: %0d records, expected 2", got.size()));
       limits_setup(1, 1, 3, 1, 64);
+    endtask
+
+    // One record against its value written down from the specification.
+    function void expect_rec(string where, trec_t got, trec_t want);
+      chk(
+          got.kind == want.kind && got.mark == want.mark && got.be == want.be &&
+              got.addr == want.addr && got.data == want.data && got.viol == want.viol &&
+              got.delta == want.delta,
+          $sformatf("%s: %s, expected %s", where, rec_str(got), rec_str(want)));
+    endfunction
+
+    // Chip select released under a write strobe held through a ready timeout
+    // (specification, Cycle framing, RESYNC): RESYNC ends on the first sample
+    // with chip select inactive, and the strobe still active opens a NO_CS
+    // cycle from IDLE in the next sample. That cycle times out again under
+    // the chip select that comes back, and the next release opens a third,
+    // closed by the idle sample. The pins are driven sample by sample.
+    task t_resync_cs();
+      // Samples from the address-setup sample 0: chip select from sample 1,
+      // the lane-0 write strobe from 2 to 146 with ready high throughout,
+      // chip select high again in 72-73 and 144-146, every pin inactive from
+      // 147 (the host model's idle), then a nominal read.
+      int unsigned seg_len[6] = '{1, 1, 70, 2, 70, 3};
+      logic seg_cs_n[6] = '{1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1};
+      logic seg_wr_n[6] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
+      logic [15:0] addr_w = 16'(32'h5 & AMASK);
+      logic [15:0] addr_r = addr_w ^ 16'h1;
+      logic [31:0] data_w = uid(40);
+      host_cycle rd_cyc = mk(1'b0, addr_r, uid(41));
+      int unsigned n_smp = 0;
+      int unsigned n_ready = 0;  // strobe samples with ready low
+      longint unsigned s0 = 0;  // the clock edge of sample 0
+      longint unsigned closes[4];
+      logic [8:0] codes[4];
+      trec_t want[$];
+      trec_t mdl_recs[$];
+      trec_t got[$];
+      $display("CASE resync_cs: chip select released under a strobe held after a ready timeout");
+      if (mdl.capturing()) stop();
+      defaults();
+      // a trigger that never fires (N = 0), the whole history kept
+      trig_setup(TC_SRC_CYCLE | TC_SRC_VIOL | TC_KIND_RD | TC_KIND_WR | count_n(0), 0, 0, 0, 0,
+                 32'h1FF, DEPTH - 1);
+      // the samples before sample 0 carry another address
+      host.held_addr = addr_r;
+      host.idle(2);
+      arm();
+      host.idle(4);
+      // wait states on every strobe clock of the stream
+      tgt.set_cycle(1000, data_w, 3, 1'b0);
+      foreach (seg_len[k]) begin
+        repeat (seg_len[k]) begin
+          host.drive(seg_cs_n[k], 1'b1, {3'b111, seg_wr_n[k]}, addr_w, data_w, 1'b1);
+          if (n_smp == 0) s0 = now();
+          if (!seg_wr_n[k] && host.last_rdy_n !== 1'b1) n_ready++;
+          n_smp++;
+        end
+      end
+      chk(n_smp == 147 && now() == s0 + 146 && n_ready == 0, $sformatf(
+          "resync_cs: stimulus of %0d samples ending at sample %0d, %0d ready strobe sample(s)",
+          n_smp,
+          now() - s0,
+          n_ready
+          ));
+      host.held_addr = addr_w;
+      host.idle(4);
+      // the read closes at its finish sample
+      closes[3] = now() + cyc_len(rd_cyc);
+      bus_cycle(rd_cyc);
+      settle();
+      stop();
+      settle();
+
+      // Expected records, by hand from the specification at the reset limits
+      // (L_as 1, L_cs 1, L_st 3, L_hold 1, L_to 64):
+      // - sample 1 opens CS_SETUP (T_cs 1, T_as 1), 2 starts the strobe;
+      //   the live wait run reaches 65 > L_to at sample 66: closed by
+      //   TIMEOUT there; no SHORT_HOLD after a timeout. RESYNC in 67-71
+      //   (chip select active: nothing opens), IDLE after sample 72.
+      // - sample 73 opens a cycle on the strobe from IDLE without chip
+      //   select: NO_CS, T_cs 0 (SHORT_CS), T_as 1 (sample 72); chip select
+      //   back in 74-143 is no CS_LOST, as it was inactive at the first
+      //   strobe sample; the run reaches 65 at sample 137: TIMEOUT. RESYNC
+      //   in 138-143, IDLE after sample 144.
+      // - sample 145 opens a third NO_CS cycle, two strobe samples, closed
+      //   by the idle sample 147: SHORT_CS, SHORT_ST (T_st 2), SHORT_HOLD
+      //   (T_hold 0, no timeout), NO_CS.
+      // - the nominal read: no flag.
+      // The write cycles carry lane 0 only and the data of their last strobe
+      // sample; each record is stamped three clocks after its close sample.
+      closes[0] = s0 + 66;
+      closes[1] = s0 + 137;
+      closes[2] = s0 + 147;
+      codes = '{9'h100, 9'h112, 9'h01E, 9'h000};
+      for (int unsigned i = 0; i < 4; i++) begin
+        trec_t rec = '0;
+        bit write = i < 3;
+        rec.kind = write ? K_WRITE : K_READ;
+        rec.be = write ? 4'h1 : LMASK;
+        rec.addr = write ? addr_w : addr_r;
+        rec.data = (write ? data_w : rd_cyc.data) & DMASK;
+        rec.viol = codes[i];
+        rec.delta = 24'((i == 0) ? closes[0] + 3 - arm_clock : closes[i] - closes[i-1]);
+        want.push_back(rec);
+      end
+
+      // The DUT against the reference model, every record and STATUS.
+      readout("resync_cs", got);
+      // The DUT against the records written down above.
+      chk(got.size() == want.size(), $sformatf(
+          "resync_cs: %0d records, expected %0d", got.size(), want.size()));
+      foreach (got[i])
+        if (i < want.size()) expect_rec($sformatf("resync_cs record %0d", i), got[i], want[i]);
+      // The reference model against the same records.
+      mdl.held_records(mdl_recs);
+      chk(mdl_recs.size() == want.size(), $sformatf(
+          "resync_cs: the model holds %0d records, expected %0d", mdl_recs.size(), want.size()));
+      foreach (mdl_recs[i])
+        if (i < want.size())
+          expect_rec($sformatf("resync_cs model record %0d", i), mdl_recs[i], want[i]);
+      // STOPPED in PRE, not triggered, four records held (no trigger index).
+      rd_expect(A_STATUS, {16'd0, 8'd4, 4'd0, 1'b0, S_STOPPED}, 32'hFF00_FFFF);
+      rd_expect(A_STAT_CYCLES, 4);
+      rd_expect(A_STAT_VIOL_CYCLES, 3);
+      rd_expect(A_STAT_VIOL_OR, 32'h11E);
     endtask
 
     // One- and two-clock i_trip pulses, longer ones, a glitch no edge sees and
@@ -3092,6 +3256,7 @@ package rt_top_env_pkg;
           t_trig_first();
         end
         "timeout": t_timeout();
+        "resync_cs": t_resync_cs();
         "trip_pulse": t_trip_pulse();
         "reset_capture": t_reset_capture();
         "wb_err": t_wb_err();
@@ -3124,6 +3289,7 @@ package rt_top_env_pkg;
           t_seq();
           t_post();
           t_arm_lock_b2b();
+          t_resync_cs();
         end
         default: fail($sformatf("unknown test %s", test_name));
       endcase

@@ -685,7 +685,6 @@ package rt_top_pkg;
     // shows in the next clock.
     function void decoder_step(output bit close, output dacc_t closed);
       bit strobe = s_rd || (s_wr[LANES-1:0] != '0);
-      bit idle = !s_cs && !strobe;
       int unsigned tas_open = (s_addr == p_addr) ? as_run : 0;
       bit timeout;
       close  = 1'b0;
@@ -746,7 +745,10 @@ package rt_top_pkg;
           end
         end
         default: begin
-          if (idle) dstate = D_IDLE;
+          // RESYNC: the host has given the timed-out cycle up once it
+          // releases chip select, whatever the strobes do; nothing opens in
+          // this sample, a strobe still active opens from IDLE in the next.
+          if (!s_cs) dstate = D_IDLE;
         end
       endcase
       // Live ready timeout on a strobe sample of an open cycle.

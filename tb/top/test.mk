@@ -37,6 +37,9 @@ $(eval $(call top_test,top_viol_each,d64_w16,viol_each,102))
 $(eval $(call top_test,top_trig_sources,d64_w16,trig_sources,103))
 $(eval $(call top_test,top_pretrig,d64_w16,pretrig,104))
 $(eval $(call top_test,top_timeout,d64_w16,timeout,105))
+# Chip select released under a write strobe held after a ready timeout:
+# RESYNC ends there and the strobe opens NO_CS cycles from IDLE.
+$(eval $(call top_test,top_resync_cs,d64_w16,resync_cs,120))
 $(eval $(call top_test,top_trip_pulse,d64_w16,trip_pulse,106))
 $(eval $(call top_test,top_reset_capture,d64_w16,reset_capture,107))
 $(eval $(call top_test,top_wb_err,d64_w16,wb_err,108))
