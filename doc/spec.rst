@@ -225,11 +225,14 @@ HOLD        no strobe, cs: T_hold += 1.
             strobe: close this cycle and open the next one in STROBE in the
             same sample (second strobe under a held chip select).
             idle sample: close, go IDLE.
-RESYNC      cs inactive (any strobe): go IDLE. cs active: stay; nothing opens.
+RESYNC      cs inactive (any strobe): go IDLE. cs active: stay. Nothing opens
+            in RESYNC and no cycle's phase is counted: the live wait run is
+            0 (the address-setup run goes on, as in every state).
 =========== ======================================================================
 
 A cycle therefore opens when chip select goes active from IDLE or when a
-strobe goes active from IDLE (with or without chip select), and closes at the
+strobe is active in IDLE (with or without chip select; a new strobe, or one
+still active when RESYNC ends), and closes at the
 first idle sample, at a ready timeout, or when a new strobe starts under a
 chip select still held after a strobe ended.
 
