@@ -116,6 +116,28 @@ foreach corner $::env(CORNERS) {
 if { [llength $corner_text] < 2 } {
   bail "corners: $::env(CORNERS), not slow and fast"
 }
+
+# Host-bus ports (flow/constraint.sdc gives them the host's own figures):
+# the worst path through them, per corner, setup and hold, for the record.
+set bus_in [get_ports -quiet {i_bus_* i_hb_*}]
+set bus_out [get_ports -quiet {o_hb_*}]
+proc bus_slack {dir ports corner delay} {
+  set paths [find_timing_paths $dir $ports -path_delay $delay -corner $corner]
+  if { [llength $paths] == 0 } {
+    bail "no timed path $dir the host-bus ports at the $corner corner"
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+set bus_text {}
+foreach corner $::env(CORNERS) {
+  foreach {dir ports name} [list -from $bus_in inputs -to $bus_out outputs] {
+    if { [llength $ports] == 0 } {
+      continue
+    }
+    lappend bus_text [format "%s %s setup %+.3f ns, hold %+.3f ns" $corner $name \
+      [bus_slack $dir $ports $corner max] [bus_slack $dir $ports $corner min]]
+  }
+}
 # The flow's own figures, worst over the corners, for comparison.
 set flow_setup [metric $final finish__timing__setup__ws]
 set flow_hold [metric $final finish__timing__hold__ws]
@@ -123,6 +145,9 @@ set flow_hold [metric $final finish__timing__hold__ws]
 puts [format "pnr: nets: %d signal nets, %d without wires" $n_nets $n_open]
 puts [format "pnr: router DRC violations %d, antenna violations %d" $drc $n_antenna]
 puts "pnr: worst slack at a [format %.1f $period] ns clock: [join $corner_text {; }]"
+if { [llength $bus_text] > 0 } {
+  puts "pnr: worst slack through the host-bus ports: [join $bus_text {; }]"
+}
 puts [format "pnr: worst slack in the flow's final report: setup %+.3f ns, hold %+.3f ns" \
   $flow_setup $flow_hold]
 puts [format "pnr: %d cells after synthesis, %d standard cells placed, %.4f mm2 of cells on a %.4f mm2 die (%.0f %%)" \
