@@ -52,6 +52,13 @@ export CORE_UTILIZATION  = 25
 else
 export CORE_UTILIZATION  = 35
 endif
+# At the default set the die's last VSS strap (metal 4, with its via pads on
+# metal 3) falls on the core's right edge, 0.3 um from the metal-3 pins there:
+# the router left 15 spacing violations it could not clear. A wider margin
+# between core and die gives the pins room.
+ifeq ($(PNR_SET)_$(PNR_BLOCK),default_ribbon_trace)
+export CORE_MARGIN       = 4
+endif
 export PLACE_DENSITY     = 0.60
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.15
