@@ -130,10 +130,11 @@ make gls GLS_BLOCK=hb_bridge                  #   hb_bridge, pw_pwm, ot_trip, ud
   pass, on a build error, a time-out or a stale table line (none of which is a kill). A `known`
   row is reported as a known failure and does not fail the target.
 - `pnr` (outside CI): the stock OpenROAD flow on sky130hd, slow (ss, 100 C, 1.60 V) and fast (ff,
-  -40 C, 1.95 V) corners, 20 ns clock, 4 ns input and output delays on every port; then
+  -40 C, 1.95 V) corners, 20 ns clock, an input or output delay on every port (table below); then
   `flow/pnr_report.tcl` fails on an unrouted net, a router DRC or antenna violation, a port without a
   delay, or negative setup or hold slack at either corner (timed per corner on the final database
-  with its extracted parasitics). `make pnr-report` reads a finished run again.
+  with its extracted parasitics), and prints the worst setup and hold slack through the host-bus
+  ports per corner. `make pnr-report` reads a finished run again.
 - `gls` (outside CI): the flow's synthesis of the default set; (a) a top-level test on the netlist
   with the kit's sky130hd cell models in Verilator (`top_nominal`; for the other blocks the one
   named in `flow/release.mk`), (b) the block's reset bench of `tb/gls/` in Icarus: all flops and
@@ -141,6 +142,27 @@ make gls GLS_BLOCK=hb_bridge                  #   hb_bridge, pw_pwm, ot_trip, ud
   o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat; hb_bridge: rdy_n, the output enable, CYC, STB and
   the error status; the drive blocks: their control and interface outputs) must be known; then
   traffic must behave as the specification says.
+
+Port delays (`flow/constraint.sdc`), in ns after the clock edge. The host-bus figures come from the
+KS8695PX host-bus BFM's timing generics: the host changes address, chip select and strobes at 3 ns
+(Taddr, Tcs, Trd, Twr), drives write data at 6 ns (Tdata_oe) and releases it at 2 ns (Tdata_z), and
+needs rdy_n stable from 3 ns before its edge to 1 ns after (Tsh_ibc_rdy_n) and read data from 2 ns
+before to 1 ns after (Tsh_ibc_data). ribbon_trace samples the pins at the host's edge, so a target's
+ready may change from 1 to 17 ns and data (read data, or the host's write data) from 1 to 18 ns.
+
+| block | ports | -max | -min |
+|---|---|---|---|
+| ribbon_trace | i_bus_addr, i_bus_cs_n, i_bus_rd_n, i_bus_wr_n (inputs) | 3 | 3 |
+| ribbon_trace | i_bus_rdy_n (input) | 17 | 1 |
+| ribbon_trace | i_bus_data (input) | 18 | 1 |
+| hb_bridge | i_hb_addr, i_hb_cs_n, i_hb_rd_n, i_hb_wr_n (inputs) | 3 | 3 |
+| hb_bridge | i_hb_data (input) | 6 | 2 |
+| hb_bridge | o_hb_rdy_n (output: the host's setup 3 ns, hold 1 ns) | 3 | -1 |
+| hb_bridge | o_hb_data, o_hb_data_oe (outputs: setup 2 ns, hold 1 ns; the enable decides when read data reaches the bus) | 2 | -1 |
+| every block | every other port (Wishbone, i_rst_n, i_trip, interrupts, the drive blocks' ports) | 4 (20 % of the period) | 4 |
+
+The drive blocks' constraints are what they were for their layouts below: the host-bus figures
+apply to ribbon_trace and hb_bridge only.
 
 Tests register themselves in a `test.mk` beside their bench (see the comment in the Makefile). The
 ribbon-trace top-level bench drives the pins with the host model of `tb/common` (ported from the
@@ -163,12 +185,9 @@ exact pre-trigger count and the post-trigger stop count, the flop buffer, and th
 the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
-`make mutants` ran in one `.ci/run` in a clean clone of commit 5838e1d with CI=true and an empty
-HOME; after it, besides README.md, two commits moved a row's fault into one function for
-tests/mutant_run.sh and formal/equiv/equiv.sh and the ud_port bench's entry feed into one
-function, and were checked with `make lint`, the four equivalence proofs, seven ud_port tests
-(the same check counts) and `make mutants MUT_TABLES=tests/cases/ud_mutants.tsv` in a clean
-clone (the same 27 kills, the same three survivors), not with the whole `.ci/run`):
+`make mutants` ran in one `.ci/run` in a clean clone of commit 9fb0956 with CI=true and an empty
+HOME; the commits after it change only README.md, the layout report reader
+(`flow/pnr_report.tcl`) and the flow settings (`flow/config.mk`), which no CI target reads):
 
 - `make lint`: clean for all six blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, all six blocks, three sets each.
@@ -178,12 +197,14 @@ clone (the same 27 kills, the same three survivors), not with the whole `.ci/run
   (default set) and 128 (widest set), each as a model task (abc pdr: the ports against the wrapper's
   model of the specification) and a property task (k-induction: pointers never overrun, pre-trigger
   count exact, post-trigger count never exceeded, with the model's checks assumed; both must pass);
-  the cycle decoder and timing checker at the default and widest counter widths; the trigger's
+  the cycle decoder (IDLE the clock after any idle sample, and after a RESYNC sample with chip
+  select inactive, whatever the strobes do; nothing opens while RESYNC holds under chip select;
+  the close-rate bound) and timing checker at the default and widest counter widths; the trigger's
   sequence window at the default and widest data widths, with the full 16-bit WINDOW; the Wishbone
   slave; the statistics (one per counted record, saturating at 2^32 - 1 without wrapping, cleared on
   ARM; `regs_stats`). hb_bridge: its four properties at four parameter sets with i_wb_timeout free
   (section below).
-- `make test`: 306 (145 of ribbon-trace, 48 of hb_bridge with its system test, 20 of pw_pwm, 25 of ot_trip, 35 of ud_port with its system test, 31 of as_adc_seq, and drive_loop and drive_sys) tests, all pass, none a known failure (per block in its section). The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
+- `make test`: 308 (146 of ribbon-trace, 48 of hb_bridge with its system test, 20 of pw_pwm, 25 of ot_trip, 36 of ud_port with its system test, 31 of as_adc_seq, and drive_loop and drive_sys) tests, all pass, none a known failure (per block in its section). The targets of the requirements, printed as `TARGET` lines by the `top_target_*`, `top_target_seq_*` and `top_target_post_*` tests at DEPTH 16, 64 and 128 and
   DATA_W 8, 16 and 32 (nine builds), each with sequence mode off, sequence mode on, and the
   post-trigger stop count on (513 lines):
   - no record lost with back-to-back nominal cycles: `lost=0` on all 27 runs;
@@ -204,7 +225,7 @@ clone (the same 27 kills, the same three survivors), not with the whole `.ci/run
 - `make coverage`: over the files of `rtl/` (all blocks), after the exclusions of
   `tb/coverage_exclusions.txt` (the packages, the assertion-only sections, case defaults no state
   reaches, the delta and mark fields a cycle record carries as 0 before the stamper, each with its
-  reason): 100.0 % of line points (411 of 411), 99.8 % of branches (519 of 520), 98.3 % of toggle points (42,614 of 43,358) and 99.1 % of expression terms (1,453 of 1,466). Per block (line, branch, toggle, expression): ribbon_trace 100.0 / 99.2 / 99.8 / 97.2 %, hb_bridge 100 / 100 / 99.2 / 100 %, pw_pwm 100 / 100 / 98.7 / 100 %, ot_trip 100 / 100 / 93.2 / 100 % (ot_regs 86.4 % of toggles: constant-zero bits of its read images), ud_port 100 / 100 / 99.5 / 100 %, as_adc_seq 100 / 100 / 97.8 / 100 %. Never hit in
+  reason): 100.0 % of line points (411 of 411), 99.8 % of branches (519 of 520), 98.3 % of toggle points (42,614 of 43,358) and 99.1 % of expression terms (1,455 of 1,468). Per block (line, branch, toggle, expression): ribbon_trace 100.0 / 99.2 / 99.8 / 97.2 %, hb_bridge 100 / 100 / 99.2 / 100 %, pw_pwm 100 / 100 / 98.7 / 100 %, ot_trip 100 / 100 / 93.2 / 100 % (ot_regs 86.4 % of toggles: constant-zero bits of its read images), ud_port 100 / 100 / 99.5 / 100 %, as_adc_seq 100 / 100 / 97.8 / 100 %. Never hit in
   ribbon-trace and hb_bridge: constant bits inside live signals (the high bits of hb_host's byte
   address, rt_regs' word-aligned byte address bits, zero-extension bits), the timestamp bits above
   16 at TS_W 17 to 24 (2^16 to 2^23 idle clocks), the lane-mismatch terms of the DATA_W 8 builds,
@@ -218,34 +239,44 @@ clone (the same 27 kills, the same three survivors), not with the whole `.ci/run
   and u07 waived as equivalent (their proofs rerun and passing), u22 a known failure (Known
   issues), 0 errors. Each fault is first run with the RTL's assertions turned into covers: a kill
   there is the bench's own checks.
-- `.ci/run` (all six targets, in a clean clone of this tree before its last README edit, CI=true,
-  empty HOME): passed in 73 min (4,354 s: lint and elab 1 min, formal 5, test 41, coverage 1,
-  mutants 26 for 180 faults 4 at a time), on this 8-core machine while a layout run (2 cores) and,
-  for its first half hour, a netlist simulation shared it. `build/` held 2.1 GB at the end (each
-  build keeps its binary only).
-- `make gls` (default set; netlist synthesized from the RTL of commit 001a13c, which is the RTL of
-  `rtl/ribbon_trace.f` at this commit too, 9,791 cell instances): (a)
-  `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441 checks in 1,694 clocks, as on the RTL; (b) Icarus from unknown
-  values: every output (o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat) known from the last reset
-  clock on for 327 clocks, and 66 register and window reads each with exactly one of ACK or ERR.
+- `.ci/run` (all six targets, in a clean clone of commit 9fb0956, CI=true, empty HOME): passed in
+  about 86 min (lint and elab, formal, test, coverage, then mutants for 180 faults 4 at a time; the
+  stages were not timed one by one), on this 8-core machine while two layout runs (7 cores) and,
+  for its first half hour, a netlist build and simulation shared it. `build/` held 2.1 GB at the
+  end (each build keeps its binary only).
+- `make gls GLS_NETLIST=...` (default set; the netlist of the flow's synthesis step in the first
+  default-set layout run below, from the RTL of commit f3315c1, which is the RTL of
+  `rtl/ribbon_trace.f` at this commit too, 9,977 cell instances; the second run's synthesis gave
+  the same netlist, line for line but for source-path attributes; benches of commit 9fb0956): (a)
+  `top_nominal` on the netlist with the kit's sky130hd cell models in Verilator: TEST PASSED, 1,441
+  checks in 1,694 clocks, as on the RTL (build 1,653 s on a loaded machine, simulation 39 s); (b)
+  Icarus from unknown values: every output (o_wb_ack, o_wb_err, o_irq, o_trig, o_wb_dat) known
+  from the last reset clock on for 327 clocks, and 66 register and window reads each with exactly
+  one of ACK or ERR: TEST PASSED, 393 checks. PASSED.
   The netlist build runs at -O0: Verilator 5.052 at -O2 gives wrong window reads on the kit's cell
   models (the same netlist with the cells' Liberty functions passes at -O2, and Icarus shows no
   difference between the two).
-- `make pnr PNR_SET=default` (RTL of commit 001a13c, which is the RTL of `rtl/ribbon_trace.f` at this commit
-  too; slow ss 100 C 1.60 V and fast ff -40 C 1.95 V; 20 ns clock; 4 ns input and output delays on
-  every port): all 10,684 signal nets routed, no router DRC or antenna violation; worst slack: slow
-  setup +5.430 ns, hold +0.749 ns; fast setup +11.585 ns, hold +0.241 ns; 9,791 cells after
-  synthesis, 17,252 standard cells placed (0.1946 mm2 of cells on a 0.4845 mm2 die, 41 %). 232 min
-  on 4 cores of a heavily loaded machine.
+- `make pnr PNR_SET=default` (RTL of commit f3315c1, which is the RTL of `rtl/ribbon_trace.f` at
+  this commit too; flow settings and constraints of this commit; slow ss 100 C 1.60 V and fast ff
+  -40 C 1.95 V; 20 ns clock; the port delays of the table above): PASSED: all 10,884 signal nets
+  routed, no router DRC or antenna violation; worst slack: slow setup +1.843 ns, hold +0.751 ns;
+  fast setup +2.101 ns, hold +0.243 ns; through the host-bus inputs: slow setup +1.843 ns, hold
+  +0.767 ns; fast setup +2.101 ns, hold +0.824 ns (the worst setup path of the block starts at a
+  host-bus input, which may change 18 ns after the edge); 9,977 cells after synthesis, 17,438
+  standard cells placed (0.1943 mm2 of cells on a 0.4919 mm2 die, 41 %). 49 min on 4 cores of a
+  loaded machine. This is the second run on this RTL: the first, at the default 1 um margin
+  between core and die, put the last VSS strap of metal 4 on the core's right edge, and detailed
+  route kept 15 metal-3 spacing violations between the pins on that edge and the strap's via pads
+  through 16 iterations; it was stopped, and the set now has a 4 um margin (`flow/config.mk`).
 - `make pnr PNR_SET=max` (DEPTH 128, DATA_W 32, ADDR_W 16, TS_W 24, TCNT_W 12, at 25 % core
-  utilization; RTL at commit c6bb60a, rtl/ since changed in assertions only; same corners, clock and
-  port delays): all 27,243 signal nets routed, no router DRC or antenna violation; worst slack: slow
-  setup +4.636 ns, hold +0.791 ns; fast setup +11.468 ns, hold +0.248 ns; 24,590 cells after
-  synthesis, 54,764 standard cells placed (0.591 mm2 of cells on a 2.014 mm2 die, 30 %). 134 min on
-  4 cores of a loaded machine, 1 h 44 min of it in detailed route. This is the third run at this
-  set: the first, on the release-1 RTL at 35 % utilization, left about 20,000 router violations
-  after its first detailed-route iteration and was stopped; the second, with these settings, was
-  stopped in detailed route when the work had to land.
+  utilization; RTL of commit f3315c1, as above; flow settings and constraints of this commit for
+  this set; same corners, clock and port delays): PASSED: all 27,330 signal nets routed, no router
+  DRC or antenna violation; worst slack: slow setup +1.175 ns, hold +0.263 ns; fast setup +1.971
+  ns, hold +0.225 ns; through the host-bus inputs: slow setup +1.175 ns, hold +0.263 ns; fast
+  setup +1.971 ns, hold +0.589 ns (the worst setup path starts at a host-bus input); 24,735 cells
+  after synthesis, 54,805 standard cells placed (0.5914 mm2 of cells on a 2.0164 mm2 die, 30 %).
+  178 min on 4 cores of a loaded machine, about 1 h 45 min of it in detailed route and its antenna
+  repair (40 antenna violations after the first pass, 0 after the fifth).
 
 ## hb_bridge: host-bus to Wishbone bridge
 
@@ -295,14 +326,22 @@ unless a release target is named):
   on the netlist in Verilator: TEST PASSED, 41,844 checks; (b) Icarus from unknown values: every
   reset and control output known from the last reset clock on, then 9 host cycles and 7 accesses as
   the specification says: TEST PASSED, 199 checks. PASSED.
-- `make pnr PNR_BLOCK=hb_bridge PNR_SET=default` (RTL of commit 2361a69, as above): all 928 signal
-  nets routed, no router DRC or antenna violation; worst slack at 20 ns: slow setup +8.940 ns, hold
-  +0.909 ns; fast setup +11.618 ns, hold +0.255 ns; 698 cells after synthesis, 1,187 standard cells
-  placed (0.0109 mm2 on a 0.0246 mm2 die). 40 minutes on 2 cores of a loaded machine.
-- `make pnr PNR_BLOCK=hb_bridge PNR_SET=max` (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8; RTL of commit 2361a69, as above): all 1,778 signal nets routed, no router
-  DRC or antenna violation; slow setup +9.828 ns, hold +0.905 ns; fast setup +11.593 ns, hold
-  +0.254 ns; 1,359 cells after synthesis, 2,669 placed (0.0309 mm2 on a 0.0718 mm2 die). 23 minutes
-  on 2 cores.
+- `make pnr PNR_BLOCK=hb_bridge PNR_SET=default` (RTL and constraints of commit ebd5e8c, which
+  are the RTL of `rtl/hb_bridge.f` and `flow/constraint.sdc` at this commit too; host-bus port
+  delays of the table above): PASSED: all 962 signal nets routed, no router DRC or antenna
+  violation; worst slack at 20 ns: slow setup +8.874 ns, hold +0.908 ns; fast setup +13.884 ns,
+  hold +0.255 ns; through the host-bus ports: slow inputs setup +13.723 / hold +1.503 ns, outputs
+  +13.034 / +2.851 ns; fast inputs +14.134 / +1.778 ns, outputs +14.576 / +0.344 ns; 698 cells
+  after synthesis, 1,220 standard cells placed (0.0112 mm2 on a 0.0246 mm2 die). 6 minutes on 1
+  core. (The host-bus figures were read by `make pnr-report` on the finished run, once the
+  report reader printed them.)
+- `make pnr PNR_BLOCK=hb_bridge PNR_SET=max` (DATA_W 32, ADDR_W 16, WBUF_DEPTH 8; same RTL and
+  constraints): PASSED: all 1,836 signal nets routed, no router DRC or antenna violation; slow
+  setup +9.579 ns, hold +0.908 ns; fast setup +13.875 ns, hold +0.115 ns; through the host-bus
+  ports: slow inputs +13.409 / +1.294 ns, outputs +12.839 / +2.061 ns; fast inputs +14.209 /
+  +1.686 ns, outputs +14.518 / +0.115 ns; 1,359 cells after synthesis, 2,726 placed (0.0314 mm2
+  on a 0.0718 mm2 die). 21 minutes on 1 core of a loaded machine. The flow's hold repair after
+  clock-tree synthesis inserted 34 hold buffers at the default set and 36 at the widest.
 - CYC, the queue's ready and the request now each sit in a statement of their own, apart from the
   terms that take the other side's answer, so that Verilator reports no UNOPTFLAT in any build of
   the block (the loop it saw was at block level, not a real one; Yosys's loop check finds none).
@@ -607,8 +646,18 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
   bits) stay counted as never hit.
 - Verilator still reports UNOPTFLAT in ribbon-trace's builds (`ribbon_trace` req_valid,
   `rt_cycle_decoder` strobe_cnt and live_run): loops at block level, not real ones (Yosys's loop
-  check finds none); they were left so that the layout and netlist figures above hold for the RTL
-  of this commit. The other five blocks show none.
+  check finds none); left as they are. The other five blocks show none.
+- The decoder proof's two k-induction tasks (`cycle_decoder` prove_free_kind and
+  prove_free_max_kind) follow RESYNC only through its first 6 samples with chip select active
+  (RESYNC_SPAN 6): at the ports a RESYNC held under chip select looks like CS_SETUP, STROBE or
+  HOLD for any number of clocks, so a port-level observer is not inductive at depth 8. The abc pdr
+  tasks prove the RESYNC properties for RESYNC of any length, at all four sets.
+- The ribbon_trace watchers of the hb_bridge and drive system benches (`tb_hb_top`,
+  `tb_drive_sys`) model neither reset in operation nor a second strobe under a held chip select,
+  which their tests do not reach, and none of their tests reaches a ready timeout followed by chip
+  select released under a strobe; the RESYNC rule is tested by the decoder unit bench
+  (`decoder_timeout_resync`, `decoder_fault_combined`, the random streams) and at the top level
+  (`top_resync_cs`, `top_timeout`).
 - ud_port: mutant u22 (`ud_flop_ram` reads ones past DEPTH instead of zeros) survives and is not
   waived: the table already waives two (u05, u07), the most a table may. Only o_wb_dat of a read
   access can change, which the specification leaves undefined (Pins), so no test written from the
@@ -632,5 +681,5 @@ What was run for as_adc_seq (figures from the `.ci/run` above unless another tar
 - drive_sys runs one seed with no reset in operation and no random round; o_sync_peak is wired but
   not selected as a trigger; ribbon_trace's i_trip is not wired to o_trip; trip clear and recovery
   are tested in tb/drive_loop only.
-- CI time: the `.ci/run` above took 73 minutes on this 8-core machine, with a layout run sharing it, over the half-hour aim; on a 2-core machine the test and
+- CI time: the `.ci/run` above took about 86 minutes on this 8-core machine, with two layout runs sharing it, over the half-hour aim; on a 2-core machine the test and
   mutant builds take longer still.
