@@ -290,8 +290,8 @@ package rt_top_env_pkg;
     endtask
 
     // ---------------------------------------------------------- scoreboard
-    function void cmp_rec(string tag, int unsigned i, trec_t got, trec_t exp, logic [31:0] w[4]);
-      string where = $sformatf("%s record %0d", tag, i);
+    // Every field of a record against its expected value.
+    function void cmp_fields(string where, trec_t got, trec_t exp);
       chk(got.kind == exp.kind, $sformatf(
           "%s kind %s, expected %s", where, kind_name(got.kind), kind_name(exp.kind)));
       chk(got.mark == exp.mark, $sformatf("%s mark %b, expected %b", where, got.mark, exp.mark));
@@ -302,6 +302,13 @@ package rt_top_env_pkg;
           ));
       chk(got.delta == exp.delta, $sformatf(
           "%s delta %0d, expected %0d", where, got.delta, exp.delta));
+    endfunction
+
+    // A record read through the window against the model's, and the
+    // window's unused bits.
+    function void cmp_rec(string tag, int unsigned i, trec_t got, trec_t exp, logic [31:0] w[4]);
+      string where = $sformatf("%s record %0d", tag, i);
+      cmp_fields(where, got, exp);
       chk(w[1][30:27] == 0 && w[1][23:20] == 0 && w[2][31:24] == 0 && w[3][31:9] == 0, $sformatf(
           "%s unused window bits set: %h %h %h", where, w[1], w[2], w[3]));
     endfunction
@@ -1141,15 +1148,6 @@ package rt_top_env_pkg;
       limits_setup(1, 1, 3, 1, 64);
     endtask
 
-    // One record against its value written down from the specification.
-    function void expect_rec(string where, trec_t got, trec_t want);
-      chk(
-          got.kind == want.kind && got.mark == want.mark && got.be == want.be &&
-              got.addr == want.addr && got.data == want.data && got.viol == want.viol &&
-              got.delta == want.delta,
-          $sformatf("%s: %s, expected %s", where, rec_str(got), rec_str(want)));
-    endfunction
-
     // Chip select released under a write strobe held through a ready timeout
     // (specification, Cycle framing, RESYNC): RESYNC ends on the first sample
     // with chip select inactive, and the strobe still active opens a NO_CS
@@ -1251,14 +1249,14 @@ package rt_top_env_pkg;
       chk(got.size() == want.size(), $sformatf(
           "resync_cs: %0d records, expected %0d", got.size(), want.size()));
       foreach (got[i])
-        if (i < want.size()) expect_rec($sformatf("resync_cs record %0d", i), got[i], want[i]);
+        if (i < want.size()) cmp_fields($sformatf("resync_cs record %0d", i), got[i], want[i]);
       // The reference model against the same records.
       mdl.held_records(mdl_recs);
       chk(mdl_recs.size() == want.size(), $sformatf(
           "resync_cs: the model holds %0d records, expected %0d", mdl_recs.size(), want.size()));
       foreach (mdl_recs[i])
         if (i < want.size())
-          expect_rec($sformatf("resync_cs model record %0d", i), mdl_recs[i], want[i]);
+          cmp_fields($sformatf("resync_cs model record %0d", i), mdl_recs[i], want[i]);
       // STOPPED in PRE, not triggered, four records held (no trigger index).
       rd_expect(A_STATUS, {16'd0, 8'd4, 4'd0, 1'b0, S_STOPPED}, 32'hFF00_FFFF);
       rd_expect(A_STAT_CYCLES, 4);
