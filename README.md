@@ -186,8 +186,11 @@ the register file, buffer window, statistics and interrupt.
 
 What was run, and what it gave (each figure names the make target that measured it; `make lint` to
 `make mutants` ran in one `.ci/run` in a clean clone of commit 9fb0956 with CI=true and an empty
-HOME; the commits after it change only README.md, the layout report reader
-(`flow/pnr_report.tcl`) and the flow settings (`flow/config.mk`), which no CI target reads):
+HOME; the commits after it change README.md, the layout report reader (`flow/pnr_report.tcl`)
+and the flow settings (`flow/config.mk`), which no CI target reads, and the top-level bench's
+record compare (one field compare for the scoreboard and `top_resync_cs`), after which
+`top_resync_cs`, `top_timeout`, `top_nominal` and `top_directed_d16_w8` were run and pass, not the
+whole `.ci/run`):
 
 - `make lint`: clean for all six blocks at their three parameter sets, with no waiver.
 - `make elab`: no latch, loop, undriven or multiply driven net, all six blocks, three sets each.
